@@ -1,0 +1,78 @@
+Readout
+=======
+
+When frozen_o rises the readout sends the header and then the N_CAP
+captured samples, oldest first, one byte per handshake.
+
+Handshake
+---------
+
+.. code-block:: text
+
+   ro_data_o   ==X====== byte k ============X==== byte k+1 ======
+   ro_valid_o  ____/^^^^^^^^^^^^\_______________/^^^^^^^^^^\____
+   ro_next_i   _________/^^^^^^^^^^^^\________________/^^^^^^^
+                 |  |   |       |     |        |  |
+                 |  |   host    block host     |  block raises valid
+                 |  |   takes   drops drops    |  (next low, data
+                 |  |   byte k  valid next     |   stable a clock)
+                 |  block raises valid
+                 block sets data
+
+Four phases on the synchronized ro_next_i (sync_next):
+
+1. The block sets ro_data_o and ro_last_o, and no earlier than the
+   next clock, with sync_next low, raises ro_valid_o.
+2. The host takes the byte and raises ro_next_i.
+3. On the rising edge of sync_next the block drops ro_valid_o and
+   fetches the next byte.
+4. The host drops ro_next_i; the block goes back to phase 1.
+
+ro_data_o and ro_last_o change only while ro_valid_o is low.
+ro_valid_o is never high unless frozen_o is. After the host has taken
+the byte with ro_last_o, ro_valid_o stays low, ro_data_o and ro_last_o
+return to 0, and frozen_o stays high until the next arm. An arm pulse
+mid-readout drops ro_valid_o in the next clock, without ro_last_o. The
+readout never makes the host wait on the ring for more than a few
+clocks: a sample is read in one request, whose data come back two
+clocks after the grant.
+
+Stream
+------
+
+The stream is HDR_LEN = 32 header bytes followed by 3 * N_CAP sample
+bytes, 32 + 3 * N_CAP bytes in all; ro_last_o is set with the last.
+
+Let F be the last written index and N_CAP = min(depth, samples
+written since arm), counted by a saturating counter. The capture is
+the samples first = F - N_CAP + 1 .. F; sample k of the stream
+(k = 0 .. N_CAP-1) is ring address (first + k) mod 4096, sent as
+word[7:0], word[15:8], word[23:16] of ``{Q, I}``. Only samples written
+since arm are ever sent.
+
+Header byte map (multi-byte fields little-endian):
+
+=====  ======  =================================================================
+byte   width   field
+=====  ======  =================================================================
+0      8       FORMAT_ID = 0x01
+1      8       flags: bit 0 clip, bit 1 overrun, bit 2 fine maximum at the window
+               edge, bit 3 short capture (N_CAP < depth), bits 7..4 zero
+2-3    16      N_CAP
+4-5    16      boundary position within the capture, B - first
+6-7    16      coarse maximum position within the capture, p - first
+8-9    16      coarse angle thc (signed)
+10-11  16      fine angle thf at the fine maximum, before the rotation (signed)
+12-13  16      fine residual thr (signed)
+14-16  24      cfo, 20 bits sign-extended to 24
+17-20  32      coarse peak mag(p) = K|P(p)|
+21-24  32      R_scaled(p), the coarse R at the peak
+25-28  32      fine peak fmag = K|Ps_f(nf)|
+29     8       search time-out count (saturating)
+30     8       fine rejection count (saturating)
+31     8       check byte: XOR of bytes 0 to 30
+=====  ======  =================================================================
+
+The clip and overrun flags of the header are clip_o and overrun_o as
+seen in cycle 0 of frame F: clip covers samples 0 to F, overrun every
+early strobe before the strobe of F.

@@ -1,0 +1,76 @@
+Verification
+============
+
+The reference model and the tests are written from this specification
+by engineers other than the unit designers. Expected values come from
+the C model or from an independent implementation in the bench, never
+from the design.
+
+Make targets
+------------
+
+======  =======================================================================
+target  what it runs
+======  =======================================================================
+lint    Verilator --lint-only -Wall and slang on the RTL, Verible format check;
+        every waiver in ``lint/`` has its reason beside it
+test    every unit and top-level test and the model's own checks, fixed seeds,
+        assertions on, random initial state; prints ``N passed, N failed``
+elab    Yosys with read_slang reads the whole design under SYNTHESIS and fails
+        on any latch, combinational loop, undriven or multiply driven net
+======  =======================================================================
+
+Assertions in the RTL
+---------------------
+
+======================  ====================================================
+module                  property
+======================  ====================================================
+vs_front                accepted strobes are at least clks_per_sample apart;
+                        an early strobe is never accepted
+vs_ring_ram             address in range; no read and write in one access
+vs_mul                  a response follows every request by one clock
+vs_slot_sched           one RAM access per clock; no table RAM slot and
+                        readout grant in one clock; a frame never still
+                        needs a slot when the next acceptance uses it;
+                        accumulate commands only in their table slots;
+                        a pending restart index lies in the future
+vs_corr                 accumulate commands only while a frame is in its
+                        accumulate window; R_scaled within its bound
+vs_cordic               no request while busy (except in the answer clock);
+                        a response exactly 16 clocks after its request
+vs_detect               det_o, cfo_valid_o and frozen_o only in the states
+                        that allow them; CORDIC requests only when ready
+vs_readout              ro_valid_o only with frozen_o; data and last stable
+                        while ro_valid_o is high; valid rises only a clock
+                        after data were set
+======================  ====================================================
+
+Tests
+-----
+
+===================  =============================================================
+test                 what it checks
+===================  =============================================================
+model_self           the model's sliding sums against its direct sums, CORDIC
+                     against double precision
+model_numpy          the model's correlation of a frame against NumPy
+unit_front           strobes at 15, 16, 17 clocks, continuous smp_valid_i, random
+                     gaps, both rails of I and Q, reset in operation
+unit_ring_ram        random reads and writes against a bench model, both lanes,
+                     address wrap, random initial contents never observed unwritten
+unit_sync            the synchronizer's two-clock delay and reset value
+unit_engine          vs_slot_sched with vs_corr and vs_mul: P, R, thR against a
+                     direct sum in the bench at every sample, 100,000 random samples
+                     at 16 clocks and at random slower rates, both configurations,
+                     restarts, arm masking, random initial state
+unit_cordic          vectoring and rotation against the model on random vectors in
+                     all quadrants, axes, +-pi, extreme magnitudes; back to back
+unit_readout         host drivers at random phase, slow, fast and irregular; bytes
+                     against the specification's byte map; abort by arm
+top_*                the whole block against the model: P and R of every accepted
+                     sample (bind checker), events at their exact clocks, cfo, the
+                     header and every captured sample, targets
+===================  =============================================================
+
+The list of known issues is in the README.

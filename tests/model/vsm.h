@@ -1,0 +1,62 @@
+/* volley-sync reference model: the DPI-C interface (specification, "Reference model").
+ * Frame and channel generator, bit-true estimator, double-precision scorer. */
+#ifndef VSM_H
+#define VSM_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Event mask of a sample; the comment gives the frame cycle the RTL shows it in. */
+#define VSM_EV_DET_RISE (1u << 0) /* det_o rises, cycle 36 */
+#define VSM_EV_DET_FALL (1u << 1) /* det_o falls, cycle 36 */
+#define VSM_EV_CFO      (1u << 2) /* cfo_valid_o rises, cycle 70 */
+#define VSM_EV_FREEZE   (1u << 3) /* frozen_o rises, cycle 5 */
+#define VSM_EV_SYM      (1u << 4) /* sym_start_o pulse, cycle 1 */
+#define VSM_EV_TIMEOUT  (1u << 5)
+#define VSM_EV_REJECT   (1u << 6)
+#define VSM_EV_RAN      (1u << 7)
+#define VSM_EV_RESTART  (1u << 8)
+#define VSM_EV_CLIP     (1u << 9)
+
+/* Seeds and generator */
+uint32_t vsm_seed(const char *name);
+int vsm_gen_frame(uint32_t seed, double snr_db, double cfo_spacings, double rms, int lead_in,
+                  int n_payload, int n_taps);
+int vsm_gen_noise(uint32_t seed, double rms, int n);
+int vsm_gen_tone(double cfo_spacings, double rms, int n);
+int vsm_gen_sample(int k); /* {Q[11:0], I[11:0]} in bits 23..0 */
+int vsm_gen_boundary(void);
+double vsm_gen_cfo(void);
+
+/* Bit-true estimator */
+void vsm_est_reset(void);
+void vsm_est_arm(int thresh);
+void vsm_est_overrun(void);
+int vsm_est_push(int i, int q);
+int vsm_est_events(int idx);
+int vsm_est_sums(int idx, int64_t *p_re, int64_t *p_im, int64_t *r);
+int vsm_est_result(int idx, int64_t *mag, int *ang, int64_t *thr, int64_t *rsc, int *cmp);
+int vsm_est_state(void);
+int vsm_est_cfo(void);
+int vsm_est_boundary(void);
+int vsm_est_peak(void);
+int vsm_est_last(void);
+int vsm_est_nbytes(void);
+int vsm_est_byte(int k);
+
+/* CORDIC, bit-true */
+void vsm_cordic_vec(int64_t x, int64_t y, int64_t *mag, int64_t *yres, int *ang);
+void vsm_cordic_rot(int64_t x, int64_t y, int ang, int64_t *xo, int64_t *yo, int *zres);
+int vsm_thk(int thresh);
+
+/* Double-precision Schmidl-Cox scorer on the current generated stream */
+int vsm_score(int thresh, double *b_est, double *cfo_est);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

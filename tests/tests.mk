@@ -1,0 +1,56 @@
+# Registry of benches (one Verilator build each) and tests (one run of a bench).
+# A test passes when its bench exits 0 and prints a line starting "TEST PASSED".
+
+BENCHES :=
+SIM_TESTS :=
+
+BENCHES += unit_sync
+unit_sync_TOP := tb_vs_sync
+unit_sync_SRC := tests/unit/tb_vs_sync.sv
+
+BENCHES += unit_front
+unit_front_TOP := tb_vs_front
+unit_front_SRC := tests/unit/tb_vs_front.sv
+
+BENCHES += unit_ring_ram
+unit_ring_ram_TOP := tb_vs_ring_ram
+unit_ring_ram_SRC := tests/unit/tb_vs_ring_ram.sv
+
+BENCHES += unit_engine
+unit_engine_TOP := tb_vs_engine
+unit_engine_SRC := tests/unit/tb_vs_engine.sv
+
+BENCHES += unit_cordic
+unit_cordic_TOP := tb_vs_cordic
+unit_cordic_SRC := tests/unit/tb_vs_cordic.sv
+
+BENCHES += unit_readout
+unit_readout_TOP := tb_vs_readout
+unit_readout_SRC := tests/unit/tb_vs_readout.sv
+
+BENCHES += top
+top_TOP := tb_top
+top_SRC := $(sort $(wildcard tests/top/*_pkg.sv)) $(filter-out %_pkg.sv,$(sort $(wildcard tests/top/*.sv)))
+
+# Unit tests: the bench's name is the test's name.
+$(foreach b,unit_sync unit_front unit_ring_ram unit_engine unit_cordic unit_readout,\
+  $(eval SIM_TESTS += $(b))$(eval $(b)_BENCH := $(b)))
+
+SIM_TESTS += top_e2e
+top_e2e_BENCH := top
+top_e2e_ARGS := +test=e2e
+
+SIM_TESTS += top_corners
+top_corners_BENCH := top
+top_corners_ARGS := +test=corners
+
+SIM_TESTS += top_stream
+top_stream_BENCH := top
+top_stream_ARGS := +test=stream
+
+SIM_TESTS += top_targets
+top_targets_BENCH := top
+top_targets_ARGS := +test=targets
+
+MODEL_TESTS := model_self model_numpy
+TESTS := $(MODEL_TESTS) $(SIM_TESTS)
