@@ -76,13 +76,13 @@ endef
 $(foreach t,$(SIM_TESTS),$(eval $(call TEST_RULE,$(t))))
 
 # Tests of the model alone (C and Python), same result convention.
-$(BUILD)/model/vsm_selftest: tests/model/vsm_selftest.c $(MODEL_SRC) $(MODEL_HDR)
+$(BUILD)/model/vsm_selftest: tests/model/selftest.c $(MODEL_SRC) $(MODEL_HDR)
 	@mkdir -p $(BUILD)/model
-	gcc -O2 -std=c11 -Wall -Wextra -Itests/model -o $@ tests/model/vsm_selftest.c $(MODEL_SRC) -lm
+	gcc -O2 -std=c11 -Wall -Wextra -Itests/model -o $@ tests/model/selftest.c $(MODEL_SRC) -lm
 
-$(BUILD)/model/vsm_dump: tests/model/vsm_dump.c $(MODEL_SRC) $(MODEL_HDR)
+$(BUILD)/model/vsm_dump: tests/model/dump.c $(MODEL_SRC) $(MODEL_HDR)
 	@mkdir -p $(BUILD)/model
-	gcc -O2 -std=c11 -Wall -Wextra -Itests/model -o $@ tests/model/vsm_dump.c $(MODEL_SRC) -lm
+	gcc -O2 -std=c11 -Wall -Wextra -Itests/model -o $@ tests/model/dump.c $(MODEL_SRC) -lm
 
 test-model_self: $(BUILD)/model/vsm_selftest
 	@mkdir -p $(BUILD)/model_self

@@ -74,6 +74,8 @@ vsm_gen_frame(seed, snr_db, cfo,        generate a frame stream; returns its len
 rms, lead_in, n_payload, n_taps)
 vsm_gen_noise(seed, rms, n)             noise-only stream of n samples
 vsm_gen_tone(cfo, rms, n)               a pure complex tone (never ends a MAXSEARCH)
+vsm_gen_short_only(seed, snr_db, cfo,   the short section alone between noise: the
+rms, lead_in, tail)                     coarse stage fires, the fine check fails
 vsm_gen_sample(k)                       sample k of the stream, {Q, I} in bits 23..0
 vsm_gen_boundary(), vsm_gen_cfo()       the truth
 vsm_est_reset()                         power-on state (IDLE)

@@ -34,6 +34,14 @@ package vsm_dpi_pkg;
     input real rms,
     input int  n
   );
+  import "DPI-C" function int vsm_gen_short_only(
+    input int unsigned seed,
+    input real snr_db,
+    input real cfo_spacings,
+    input real rms,
+    input int lead_in,
+    input int tail
+  );
   import "DPI-C" function int vsm_gen_sample(input int k);
   import "DPI-C" function int vsm_gen_boundary();
   import "DPI-C" function real vsm_gen_cfo();

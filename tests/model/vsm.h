@@ -1,9 +1,9 @@
 /* volley-sync reference model: the DPI-C interface (specification, "Reference model").
- * Frame and channel generator, bit-true estimator, double-precision scorer. */
+ * Frame and channel generator, bit-true estimator, double-precision scorer.
+ * DPI-C types: int is int, int unsigned is unsigned int, longint is long long,
+ * real is double, string is const char *. */
 #ifndef VSM_H
 #define VSM_H
-
-#include <stdint.h>
 
 #ifdef __cplusplus
 extern "C" {
@@ -22,11 +22,14 @@ extern "C" {
 #define VSM_EV_CLIP     (1u << 9)
 
 /* Seeds and generator */
-uint32_t vsm_seed(const char *name);
-int vsm_gen_frame(uint32_t seed, double snr_db, double cfo_spacings, double rms, int lead_in,
+unsigned int vsm_seed(const char *name);
+int vsm_gen_frame(unsigned int seed, double snr_db, double cfo_spacings, double rms, int lead_in,
                   int n_payload, int n_taps);
-int vsm_gen_noise(uint32_t seed, double rms, int n);
+int vsm_gen_noise(unsigned int seed, double rms, int n);
 int vsm_gen_tone(double cfo_spacings, double rms, int n);
+/* the short section alone, then noise: coarse triggers, the fine check must fail */
+int vsm_gen_short_only(unsigned int seed, double snr_db, double cfo_spacings, double rms, int lead_in,
+                       int tail);
 int vsm_gen_sample(int k); /* {Q[11:0], I[11:0]} in bits 23..0 */
 int vsm_gen_boundary(void);
 double vsm_gen_cfo(void);
@@ -37,8 +40,8 @@ void vsm_est_arm(int thresh);
 void vsm_est_overrun(void);
 int vsm_est_push(int i, int q);
 int vsm_est_events(int idx);
-int vsm_est_sums(int idx, int64_t *p_re, int64_t *p_im, int64_t *r);
-int vsm_est_result(int idx, int64_t *mag, int *ang, int64_t *thr, int64_t *rsc, int *cmp);
+int vsm_est_sums(int idx, long long *p_re, long long *p_im, long long *r);
+int vsm_est_result(int idx, long long *mag, int *ang, long long *thr, long long *rsc, int *cmp);
 int vsm_est_state(void);
 int vsm_est_cfo(void);
 int vsm_est_boundary(void);
@@ -48,8 +51,8 @@ int vsm_est_nbytes(void);
 int vsm_est_byte(int k);
 
 /* CORDIC, bit-true */
-void vsm_cordic_vec(int64_t x, int64_t y, int64_t *mag, int64_t *yres, int *ang);
-void vsm_cordic_rot(int64_t x, int64_t y, int ang, int64_t *xo, int64_t *yo, int *zres);
+void vsm_cordic_vec(long long x, long long y, long long *mag, long long *yres, int *ang);
+void vsm_cordic_rot(long long x, long long y, int ang, long long *xo, long long *yo, int *zres);
 int vsm_thk(int thresh);
 
 /* Double-precision Schmidl-Cox scorer on the current generated stream */
