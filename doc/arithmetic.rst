@@ -78,9 +78,14 @@ With mag(n) the CORDIC magnitude of Ps(n) (below), the compare is
 .. code-block:: text
 
    cmp(n) = ((mag(n) << 10) > thR(n))  and  (R_scaled(n) >= r_min)
+            and  (n - t0 >= W)
 
 strict, exact integer arithmetic, no divider. All-zero input gives
-mag = 0, thR = 0 and R = 0, so cmp is false.
+mag = 0, thR = 0 and R = 0, so cmp is false. The last term holds the
+compare off until the window has filled since the last restart t0: a
+sum of a few terms has a meaningless ratio (one term gives
+|x[k-L]| / |x[k]|), and after a restart its lagged samples are real
+data, so without it noise would cross at once.
 
 CORDIC
 ------

@@ -67,7 +67,9 @@ MAXSEARCH  if not cmp(n): the maximum is found. det_o rises, restart
 FINE       results before ws are ignored. For n in [ws, E]: the first
            result, and every later one with mag(n) > fmag, is taken:
            nf = n, fmag = mag(n), thf = ang(n), (xf, yf) = Ps(n),
-           fcmp = cmp(n). At n = E, after that update: if fcmp, the
+           fr = R_scaled(n), fcmp = cmp(n). At n = E, after that
+           update, the maximum passes if fcmp and fr >= cr: if it
+           passes, the
            boundary is B = nf + 1, the edge flag is (nf = ws or nf = E),
            enter ESTIMATE; else det_o falls, count a fine rejection,
            restart coarse, return to SEARCH.
@@ -82,6 +84,15 @@ FROZEN     nothing is detected or written. A preamble arriving now is
 
 Ties keep the earlier sample (the comparisons are strict). Search
 time-out and fine rejection counts saturate at 255.
+
+Why fr >= cr: at the true fine maximum the fine window holds the two
+last copies of element C, so its scaled energy is about twice the
+coarse energy at p (1024 samples shifted by 3 against 64). A burst that
+ends in quiet (the short section alone, a switching transient) leaves
+a fine maximum where the lagged half holds the burst and the newer
+half only noise: |P|/R there grows with the burst's SNR and passes the
+ratio test, but its R is only noise. Requiring the energy of the
+preamble's own short section rejects it with one comparator.
 
 Outputs
 -------
