@@ -25,6 +25,12 @@ VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style 
 	-CFLAGS "-O2 -I$(CURDIR)/tests/model" -LDFLAGS "-lm"
 RUN_ARGS := +verilator+rand+reset+2
 
+# slang waivers, each with its reason:
+# empty-output-connection: the top level leaves the arm synchronizer's level, the
+#   ro_next synchronizer's edge and the detector's state open on purpose (the same
+#   waiver as PINCONNECTEMPTY in lint/verilator.vlt).
+SLANG_WAIVE := -Wno-empty-output-connection
+
 include tests/tests.mk
 
 .PHONY: all lint test elab clean format $(addprefix test-,$(TESTS))
@@ -35,9 +41,8 @@ all: lint test elab
 lint:
 	@mkdir -p $(BUILD)/lint
 	$(VERILATOR) --lint-only -Wall --top-module volley_sync lint/verilator.vlt -f $(RTL_SIM_F)
-	slang --top volley_sync -Weverything --error-limit 0 -f $(RTL_SIM_F) \
-	  -Wno-unused-def -Wno-implicit-net-port $(SLANG_WAIVE)
-	verible-verilog-format --verify $(SV_ALL) 2>&1 | tee $(BUILD)/lint/format.log
+	slang --top volley_sync -Weverything -Werror --error-limit 0 -f $(RTL_SIM_F) $(SLANG_WAIVE)
+	verible-verilog-format --verify --inplace $(SV_ALL) 2>&1 | tee $(BUILD)/lint/format.log
 	@echo "lint: passed"
 
 format:

@@ -30,9 +30,10 @@ cp_len             128      0 .. 511             cyclic prefix of a payload symb
 Constraints between fields
 --------------------------
 
-* ``fine_cand_start >= max_search + 3 + fine_win - 1``: every fine
-  window position is a full 1024-sample sum (the fine restart is at
-  most ``max_search + 3`` samples after p).
+* ``fine_cand_start >= max_search + 3 + fine_win``: every fine window
+  position is a full, sliding 1024-sample sum and passes the compare's
+  hold-off (the fine restart is at most ``max_search + 3`` samples
+  after p).
 * ``fine_cand_len + 3 < fine_lag + cp_len``: the symbol-start sample
   lies after the decision that fixes it.
 * ``fine_cand_start + fine_cand_len + post_extra <= depth - 2*short_len``:

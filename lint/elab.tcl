@@ -1,8 +1,6 @@
 # Elaboration check of the whole design as synthesis sees it (run by `make elab`).
 # Fails on an unresolved module, a latch, a combinational loop, an undriven or a
 # multiply driven net. The SRAM macro is a black box read from the PDK.
-yosys -import
-
 if {![info exists ::env(PDK_ROOT)]} {
     error "PDK_ROOT is not set"
 }
@@ -11,18 +9,20 @@ if {![file exists $macro]} {
     error "SRAM macro model not found under PDK_ROOT: $macro"
 }
 
-read_verilog -lib $macro
-read_slang -D SYNTHESIS --top volley_sync -f rtl/volley_sync.f
-hierarchy -check -top volley_sync
-proc
-flatten
-opt_clean
+# The functional view keeps the PDK model free of its timing checks; -lib keeps
+# only the ports, so the macro stays a black box.
+yosys read_verilog -lib -DFUNCTIONAL $macro
+yosys read_slang -D SYNTHESIS --top volley_sync -f rtl/volley_sync.f
+yosys hierarchy -check -top volley_sync
+yosys proc
+yosys flatten
+yosys opt_clean
 
 # proc turns an incompletely assigned combinational signal into a latch cell.
-select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 # check -assert fails on logic loops, multiple drivers and used-but-undriven wires.
-check -assert
+yosys check -assert
 # Every macro instance must survive (the ring is never an inferred array).
-select -assert-count 1 t:RM_IHPSG13_1P_2048x64_c2_bm_bist
-select -assert-none t:\$mem t:\$mem_v2
-stat
+yosys select -assert-count 1 t:RM_IHPSG13_1P_2048x64_c2_bm_bist
+yosys select -assert-none t:\$mem t:\$mem_v2
+yosys stat

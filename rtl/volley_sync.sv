@@ -46,7 +46,6 @@ module volley_sync
   logic                       cordic_ready;
   vs_cordic_rsp_t             cordic_rsp;
   vs_hdr_t                    hdr;
-  vs_state_e                  state;
 
   vs_sync u_arm_sync (
       .clk   (clk),
@@ -184,7 +183,7 @@ module volley_sync
       .cfo_o         (cfo_o),
       .cfo_valid_o   (cfo_valid_o),
       .frozen_o      (frozen_o),
-      .state_o       (state)
+      .state_o       ()
   );
 
   vs_readout #(

@@ -64,7 +64,6 @@ package vs_pkg;
   localparam int unsigned MAG_CMP_SHIFT = 10;  // mag << 10 against thK * R_scaled
 
   // Frame cycles of the slot table (specification, "Sample frame and slot table").
-  localparam int unsigned FRAME_LEN = 19;  // cycles 0 .. 18
   localparam int unsigned SLOT_RESULT = 18;
   localparam int unsigned SLOT_CORDIC_REQ = 19;
   localparam int unsigned SLOT_DECIDE = 35;
