@@ -23,7 +23,8 @@ VERILATOR ?= verilator
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -O2 \
 	-CFLAGS "-O2 -I$(CURDIR)/tests/model" -LDFLAGS "-lm"
-RUN_ARGS := +verilator+rand+reset+2
+# Benches find their case lists through +cases, wherever BUILD is.
+RUN_ARGS := +verilator+rand+reset+2 +cases=$(CURDIR)/tests/cases
 
 # slang waivers, each with its reason:
 # empty-output-connection: the top level leaves the arm synchronizer's level, the

@@ -41,6 +41,16 @@ Generator
 * Truth: the boundary B = lead_in + 1792 (the first sample after
   element C on the first path) and the offset in spacings.
 
+Fixed choices of the generator: ``rms`` is the signal's rms per
+component after the unit-power channel, before the noise; tap 0 has
+delay 0 and amplitude 1, tap k >= 1 a distinct random delay in 1 .. 7
+and amplitude 0.5^k, all with random phases and normalized to unit
+power; the offset phase is referenced to stream index 0; rounding is
+floor(v + 0.5), then clipping; QPSK symbols are (+-1 +- j)/sqrt(2) and
+each part is scaled by 1/sqrt(number of subcarriers); random draws are
+made in the order short symbol, element C, payload, taps, noise. Noise,
+tone and short-only streams report the boundary -1.
+
 Bit-true estimator
 ------------------
 
@@ -59,7 +69,11 @@ specification says. It keeps:
 
 For every index it records which events the RTL must show and in
 which frame cycle of that sample (section *Interface*, timing
-reference).
+reference). A result is *read* in SEARCH, MAXSEARCH and FINE up to E,
+except results n+1 and n+2 after a restarting decision; the model
+computes its fields for every frame that ran. Arm clears the history.
+The model cannot express frames cancelled in flight by an arm pulse:
+it has no clocks, so a bench arms it between two samples.
 
 DPI-C interface
 ---------------

@@ -71,7 +71,10 @@ the bit mask of its lane only; the BIST ports are tied inactive
 (A_BIST_EN = 0) and A_DLY = 1. The address, data, mask and enables come
 from the scheduler's request flops through wiring and one gate; the
 output reaches the scheduler's or the readout's capture flop through
-only the lane mux, whose select is a flop of the wrapper. The same
+the lane mux, whose select is a flop of the wrapper, and the capture
+register's load enable (the cell library has no enable flop, so that
+is a second 2:1 mux). With the macro's 9.05 ns clock-to-out at the slow
+corner this leaves about 2.5 ns for two muxes and setup. The same
 module name is the PDK macro under synthesis and the project's own
 behavioral model (``rtl/sim/``) in simulation, which starts with
 random contents.
