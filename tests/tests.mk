@@ -44,6 +44,10 @@ SIM_TESTS += top_corners
 top_corners_BENCH := top
 top_corners_ARGS := +test=corners
 
+SIM_TESTS += top_arm
+top_arm_BENCH := top
+top_arm_ARGS := +test=arm
+
 SIM_TESTS += top_stream
 top_stream_BENCH := top
 top_stream_ARGS := +test=stream
