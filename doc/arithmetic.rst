@@ -28,7 +28,7 @@ For one term with newest sample a = x[k] and lagged sample b = x[k-L]:
    R(n) = sum over the same k of e(k)
 
 with x[j] = 0 for j < 0 (j counted from the arm point). The bounds
-|re|, |im|, e <= 2^23 give |P| <= W * 2^23 and R <= W * 2^23, that is
+``|re|, |im|, e <= 2^23`` give ``|P| <= W * 2^23`` and R <= W * 2^23, that is
 2^29 for the coarse window and 2^33 for the fine one; ACC_W = 35 holds
 both exactly. The accumulators add the twelve products in the order
 of the slot table with wrap-around 35-bit arithmetic; only the value in
@@ -84,7 +84,7 @@ strict, exact integer arithmetic, no divider. All-zero input gives
 mag = 0, thR = 0 and R = 0, so cmp is false. The last term holds the
 compare off until the window has filled since the last restart t0: a
 sum of a few terms has a meaningless ratio (one term gives
-|x[k-L]| / |x[k]|), and after a restart its lagged samples are real
+``|x[k-L]| / |x[k]|``), and after a restart its lagged samples are real
 data, so without it noise would cross at once.
 
 CORDIC
@@ -135,12 +135,12 @@ and iterations 1 to 15 in the next fifteen clocks: a request in clock k
 is answered in clock k+16, and a new request may come in that clock.
 
 Error bounds, checked by the model against double precision, with
-|v| = sqrt(x_in^2 + y_in^2):
+``|v| = sqrt(x_in^2 + y_in^2)``:
 
 * vectoring angle within 1.5 LSB of 2^16 * atan2(y_in, x_in) / (2*pi)
-  for |v| >= 2^14, and within 8 LSB for |v| >= 2^10;
-* vectoring magnitude within K * |v| * 2^-14 + 2 of K * |v|;
-* rotation output within K * |v| * 2^-13 + 2 of the exact rotated
+  for ``|v|`` >= 2^14, and within 8 LSB for ``|v|`` >= 2^10;
+* vectoring magnitude within K * ``|v|`` * 2^-14 + 2 of K * ``|v|``;
+* rotation output within K * ``|v|`` * 2^-13 + 2 of the exact rotated
   vector times K.
 
 Small vectors lose angle resolution to the guard bits; the energy

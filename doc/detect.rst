@@ -12,7 +12,7 @@ The preamble
              short      element C
 
 The coarse sum (L = W = 64) sees a pure repetition for n in
-[s+127, s+255]: a plateau in |P|/R, whose crossing starts MAXSEARCH and
+[s+127, s+255]: a plateau in ``|P|/R``, whose crossing starts MAXSEARCH and
 whose end stops it. The fine sum (L = 512, W = 1024) sees a pure
 repetition only at n = s+1791 = B-1, a triangle of base 2048 samples,
 which fixes the boundary. The coarse maximum p lies on the plateau, so
@@ -90,7 +90,7 @@ last copies of element C, so its scaled energy is about twice the
 coarse energy at p (1024 samples shifted by 3 against 64). A burst that
 ends in quiet (the short section alone, a switching transient) leaves
 a fine maximum where the lagged half holds the burst and the newer
-half only noise: |P|/R there grows with the burst's SNR and passes the
+half only noise: ``|P|/R`` there grows with the burst's SNR and passes the
 ratio test, but its R is only noise. Requiring the energy of the
 preamble's own short section rejects it with one comparator.
 

@@ -1,6 +1,6 @@
-=====================================
+======================================
 volley-sync: frame trigger and capture
-=====================================
+======================================
 
 volley-sync watches the receive ADC samples of a powerline adapter's
 line-diagnostic port, fires on an OFDM preamble by delayed

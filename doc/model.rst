@@ -132,7 +132,7 @@ Double-precision scorer
 -----------------------
 
 Over the same generated samples, in double precision: the coarse
-metric |P|/R with L = W = 64 against thresh_i/256, the maximum search
+metric ``|P|/R`` with L = W = 64 against thresh_i/256, the maximum search
 with the same max_search, the fine sum with L = 512, W = 1024 over the
 same candidate window, timing B = argmax + 1, and the offset
 cfo = (8 thc + wrap(thf - 8 thc)) with thc, thf from atan2. It scores

@@ -137,7 +137,7 @@ For frame n after a restart at t0:
   arm point but older than t0 is real ring data.
 
 So at every sample P(n) and R(n) equal the direct sum, over
-k = max(t0, n-W+1) .. n, of x[k] conj(x[k-L]) and |x[k]|^2, with
+k = max(t0, n-W+1) .. n, of x[k] conj(x[k-L]) and ``|x[k]|^2``, with
 x[j] = 0 for j < 0. The conditions are kept with saturating fill
 counters (samples since arm, samples since t0), so they hold however
 long the block runs.

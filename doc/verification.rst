@@ -68,9 +68,20 @@ unit_cordic          vectoring and rotation against the model on random vectors 
                      all quadrants, axes, +-pi, extreme magnitudes; back to back
 unit_readout         host drivers at random phase, slow, fast and irregular; bytes
                      against the specification's byte map; abort by arm
-top_*                the whole block against the model: P and R of every accepted
-                     sample (bind checker), events at their exact clocks, cfo, the
-                     header and every captured sample, targets
+top_e2e              ten and more seeded frames, each armed, detected, estimated,
+                     frozen and read out in full, against the model
+top_corners          half-spacing offsets, coarse angle near +-pi, strobes at 15
+                     clocks, clipping, a frame during readout, arm mid-readout,
+                     time-out, fine rejection, all-zero input, reset in operation
+top_arm              the arm pulse in every state with frames in flight
+top_stream           10^6 samples at 16 clocks per sample: zero drops
+top_targets          200 frames at 30 dB: timing within 8 samples for 95 %, offset
+                     within 0.02 spacings; misses printed
 ===================  =============================================================
+
+Every top-level test runs with a checker bound into the block that
+compares P and R with the model's direct sums at every result, checks
+every output at every clock against the events the model predicts, and
+compares the header and every captured sample byte with the model.
 
 The list of known issues is in the README.
