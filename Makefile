@@ -81,30 +81,25 @@ test-$(1): $(BUILD)/$($(1)_BENCH)/V$($($(1)_BENCH)_TOP)
 endef
 $(foreach t,$(SIM_TESTS),$(eval $(call TEST_RULE,$(t))))
 
-# Tests of the model alone (C and Python), same result convention.
-$(BUILD)/model/vsm_selftest: tests/model/selftest.c $(MODEL_SRC) $(MODEL_HDR)
+# Tests of the model alone (C and Python), same result convention: a program of
+# tests/model/ built in build/model/, run in build/<test>/.
+$(BUILD)/model/%: tests/model/%.c $(MODEL_SRC) $(MODEL_HDR)
 	@mkdir -p $(BUILD)/model
-	gcc -O2 -std=c11 -Wall -Wextra -Itests/model -o $@ tests/model/selftest.c $(MODEL_SRC) -lm
+	gcc -O2 -std=c11 -Wall -Wextra -Itests/model -o $@ $< $(MODEL_SRC) -lm
 
-$(BUILD)/model/vsm_dump: tests/model/dump.c $(MODEL_SRC) $(MODEL_HDR)
-	@mkdir -p $(BUILD)/model
-	gcc -O2 -std=c11 -Wall -Wextra -Itests/model -o $@ tests/model/dump.c $(MODEL_SRC) -lm
-
-test-model_self: $(BUILD)/model/vsm_selftest
-	@mkdir -p $(BUILD)/model_self
-	@{ timeout 600 $(BUILD)/model/vsm_selftest > $(BUILD)/model_self/model_self.log 2>&1; \
-	  echo $$? > $(BUILD)/model_self/model_self.rc; } || true
-	@if [ "$$(cat $(BUILD)/model_self/model_self.rc)" = 0 ] && grep -q '^TEST PASSED' $(BUILD)/model_self/model_self.log; \
-	  then echo PASS > $(BUILD)/model_self/model_self.result; else echo FAIL > $(BUILD)/model_self/model_self.result; fi
-	@echo "model_self: $$(cat $(BUILD)/model_self/model_self.result)"
-
-test-model_numpy: $(BUILD)/model/vsm_dump
-	@mkdir -p $(BUILD)/model_numpy
-	@{ timeout 600 $(PYTHON) tests/model/numpy_xcheck.py $(BUILD)/model/vsm_dump \
-	  > $(BUILD)/model_numpy/model_numpy.log 2>&1; echo $$? > $(BUILD)/model_numpy/model_numpy.rc; } || true
-	@if [ "$$(cat $(BUILD)/model_numpy/model_numpy.rc)" = 0 ] && grep -q '^TEST PASSED' $(BUILD)/model_numpy/model_numpy.log; \
-	  then echo PASS > $(BUILD)/model_numpy/model_numpy.result; else echo FAIL > $(BUILD)/model_numpy/model_numpy.result; fi
-	@echo "model_numpy: $$(cat $(BUILD)/model_numpy/model_numpy.result)"
+define MODEL_TEST_RULE
+test-$(1): $(2)
+	@mkdir -p $(BUILD)/$(1)
+	@{ timeout 600 $(3) > $(BUILD)/$(1)/$(1).log 2>&1; echo $$$$? > $(BUILD)/$(1)/$(1).rc; } || true
+	@if [ "$$$$(cat $(BUILD)/$(1)/$(1).rc)" = 0 ] && grep -q '^TEST PASSED' $(BUILD)/$(1)/$(1).log; \
+	  then echo PASS > $(BUILD)/$(1)/$(1).result; else echo FAIL > $(BUILD)/$(1)/$(1).result; fi
+	@echo "$(1): $$$$(cat $(BUILD)/$(1)/$(1).result)"
+endef
+$(eval $(call MODEL_TEST_RULE,model_self,$(BUILD)/model/selftest,$(BUILD)/model/selftest))
+$(eval $(call MODEL_TEST_RULE,model_numpy,$(BUILD)/model/dump,\
+  $(PYTHON) tests/model/numpy_xcheck.py $(BUILD)/model/dump))
+$(eval $(call MODEL_TEST_RULE,model_false_alarm,$(BUILD)/model/false_alarm,\
+  $(BUILD)/model/false_alarm tests/cases/model_false_alarm.txt))
 
 # All tests; a failure listed in tests/known_issues.txt is reported, not fatal.
 test:

@@ -28,12 +28,16 @@ BENCHES += unit_readout
 unit_readout_TOP := tb_vs_readout
 unit_readout_SRC := tests/unit/tb_vs_readout.sv
 
+BENCHES += unit_detect
+unit_detect_TOP := tb_vs_detect
+unit_detect_SRC := tests/unit/tb_vs_detect.sv
+
 BENCHES += top
 top_TOP := tb_top
 top_SRC := $(sort $(wildcard tests/top/*_pkg.sv)) $(filter-out %_pkg.sv,$(sort $(wildcard tests/top/*.sv)))
 
 # Unit tests: the bench's name is the test's name.
-$(foreach b,unit_sync unit_front unit_ring_ram unit_engine unit_cordic unit_readout,\
+$(foreach b,unit_sync unit_front unit_ring_ram unit_engine unit_cordic unit_readout unit_detect,\
   $(eval SIM_TESTS += $(b))$(eval $(b)_BENCH := $(b)))
 
 SIM_TESTS += top_e2e
@@ -56,5 +60,5 @@ SIM_TESTS += top_targets
 top_targets_BENCH := top
 top_targets_ARGS := +test=targets
 
-MODEL_TESTS := model_self model_numpy
+MODEL_TESTS := model_self model_numpy model_false_alarm
 TESTS := $(MODEL_TESTS) $(SIM_TESTS)

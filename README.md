@@ -114,7 +114,9 @@ What is built and runs in `make lint test elab` today:
     boundary (target: 95 %), offset error at most 0.00059 spacings
     (target: 0.02), mean timing error 0.94 samples; misses are printed
     (none in this run).
-* The reference model's own checks: `model_self`, `model_numpy`.
+* The reference model's own checks: `model_self`, `model_numpy`;
+  `model_false_alarm` measures false captures at a low threshold (a
+  known issue, below).
 
 Figures above are from `make test` (the test named with each). The whole
 `make lint test elab` took 3 min 36 s on 8 cores.
@@ -126,8 +128,9 @@ this repository's make targets, so no timing figure is claimed.
 
 ## Known issues
 
-No test in the suite fails today (`tests/known_issues.txt` is empty).
-Weaknesses found by the tests, by fault injection or by reasoning:
+One test fails and is listed in `tests/known_issues.txt`; it does not fail
+`make test`. Weaknesses found by the tests, by fault injection or by
+reasoning:
 
 * A burst that ends in quiet (a switching transient, a short section with
   no element C) can cross the coarse threshold at its falling edge, where
@@ -140,11 +143,21 @@ Weaknesses found by the tests, by fault injection or by reasoning:
   bit-true model and in the double-precision scorer alike (`model_self`
   prints it and does not count it), so the cause is the algorithm, not
   the fixed point.
-* In `top_arm`, one capture started right after an aborted one
-  (`arm-next-07-plus-2p78`) put the boundary 548 samples early and the
-  offset about 4 spacings off, in the RTL and the model alike. The arm
-  test checks exact agreement with the model, not accuracy; this capture
-  has not been analysed yet.
+* False captures at low thresholds (failing test `model_false_alarm`,
+  listed in `tests/known_issues.txt`). A noise crossing in the lead-in
+  ends MAXSEARCH early; the fine window, placed relative to that false
+  coarse maximum, then ends on the rising flank of the true fine peak,
+  whose ratio and energy pass. Over 1,000 frames at 30 dB the bit-true
+  model made 24 such captures (more than 64 samples from the frame) at
+  thresh_i 96, 1 at 112 and none at 128 (`model_false_alarm` with its
+  threshold and frame count changed by hand; the suite runs 300 frames at
+  112). The bench's `arm-next-07-plus-2p78` capture in `top_arm`
+  (thresh_i 112, boundary 548 samples early) is of the same kind, in the
+  RTL and the model alike. 23 of the 24 at 96 had the fine maximum on the
+  window's edge; rejecting a fine maximum on either edge turned the
+  edge ones into misses in a trial of the model, and is the proposed fix
+  (it changes the specification, the model and the detector together, so
+  it was not made here).
 * The top-level bench keeps strobes 8 clocks away from the arm edge, so
   an arm pulse lands only in frame cycles 11 to 18 of the last frame (and
   later cycles of earlier frames); a strobe in the arm-pulse clock itself
