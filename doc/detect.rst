@@ -119,11 +119,14 @@ overrun_o is set.
 The CORDIC
 ----------
 
-The detector owns the CORDIC. It asks for one vectoring per frame
-whose result it reads (cycle 19, answer in 35), none for frames after
-E, and in ESTIMATE the rotation (36 to 52) and the vectoring (53 to
-69) of the offset estimate. The arm pulse flushes any operation in
-flight.
+The detector owns the CORDIC. It asks for a vectoring in cycle 19
+(answer in 35) of every result it may use: every result in SEARCH and
+MAXSEARCH, including one that the decision on the frame before is
+about to discard (at 16 clocks per sample that decision comes in the
+same clock, and the answer is then ignored); in FINE only the results
+in [ws, E]; none after E. In ESTIMATE it runs the rotation (36 to 52)
+and the vectoring (53 to 69) of the offset estimate. The arm pulse
+flushes any operation in flight.
 
 Error cases
 -----------

@@ -70,8 +70,10 @@ specification says. It keeps:
 For every index it records which events the RTL must show and in
 which frame cycle of that sample (section *Interface*, timing
 reference). A result is *read* in SEARCH, MAXSEARCH and FINE up to E,
-except results n+1 and n+2 after a restarting decision; the model
-computes its fields for every frame that ran. Arm clears the history.
+except results n+1 and n+2 after a restarting decision (FINE results
+before ws are read and ignored; the RTL does not vector them, which
+changes no decision); the model computes its fields for every frame
+that ran. Arm clears the history.
 The model cannot express frames cancelled in flight by an arm pulse:
 it has no clocks, so a bench arms it between two samples.
 
