@@ -88,7 +88,11 @@ What is built and runs in `make lint test elab` today:
   and slower, both configurations, restarts, arm masking, random initial
   state), `unit_cordic` (24,000 vectorings and rotations against the
   model, back to back at 16 clocks, flush, reset), `unit_readout` (random
-  headers and hosts against the byte map, abort by arm).
+  headers and hosts against the byte map, abort by arm), `unit_detect`
+  (the detector with the real CORDIC against an independent reference of
+  the state machine: crossings, time-outs, fine passes and the three
+  kinds of rejection, ties, window edges, hold-off, index wrap, arm in
+  every state, slower sample rates).
 * Top level against the bit-true model, with a checker bound into the
   block that compares P and R with the model's direct sums at every
   result of every top-level test:
