@@ -27,8 +27,10 @@ module tb_vs_engine;
   localparam int CYC_LEAVE_LAST = 13;
   localparam int CYC_MUL_LAST = 16;
   localparam int CYC_R_HELD = 11;  // R(n) in the accumulator from this cycle
-  localparam int CYC_RESULT = SLOT_RESULT;
-  localparam int CYC_DECIDE = SLOT_DECIDE + 1;  // the detector's restart command
+  localparam int CYC_RESULT = 18;  // result(n) presented
+  localparam int CYC_DECIDE = 36;  // the detector's restart command
+  localparam int RESTART_LEAD = 3;  // a decision on n restarts at n + 3
+  localparam int R_CHUNK_W = 11;  // R_scaled chunks of the threshold products
   localparam int RD_LATENCY = 2;  // readout data two clocks after the grant
   localparam int RD_GRANT_MAX_WAIT = 16;
 
@@ -489,11 +491,11 @@ module tb_vs_engine;
     f.r_scaled = rsc;
     f.th_r = longint'(thk) * rsc;
     f.op_a[14] = int'(thk);
-    f.op_b[14] = int'((rsc >> (2 * CHUNK_W)) & ((1 << CHUNK_W) - 1));
+    f.op_b[14] = int'((rsc >> (2 * R_CHUNK_W)) & ((1 << R_CHUNK_W) - 1));
     f.op_a[15] = int'(thk);
-    f.op_b[15] = int'((rsc >> CHUNK_W) & ((1 << CHUNK_W) - 1));
+    f.op_b[15] = int'((rsc >> R_CHUNK_W) & ((1 << R_CHUNK_W) - 1));
     f.op_a[16] = int'(thk);
-    f.op_b[16] = int'(rsc & ((1 << CHUNK_W) - 1));
+    f.op_b[16] = int'(rsc & ((1 << R_CHUNK_W) - 1));
     return f;
   endfunction
 
@@ -755,7 +757,7 @@ module tb_vs_engine;
         if (decide && !rs_sched_valid && !rs_pend_valid && res_owner.n >= cur_t0) begin
           rs_sched_valid = 1'b1;
           rs_sched_clock = res_owner.t_start + CYC_DECIDE;
-          rs_sched_at = res_owner.n + RESTART_AHEAD +
+          rs_sched_at = res_owner.n + RESTART_LEAD +
               ((rnd(4) == 0) ? longint'(rnd(restart_extra_max + 1)) : 0);
           rs_sched_fine = force_fine_restart || (rnd(1000) < fine_permille);
           force_fine_restart = 1'b0;
