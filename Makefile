@@ -15,7 +15,7 @@ RTL_SRC := $(shell grep -v '^\s*\(//\|$$\)' $(RTL_F))
 RTL_SIM_SRC := $(RTL_SRC) $(shell grep -v '^\s*\(//\|-f\|$$\)' $(RTL_SIM_F))
 MODEL_SRC := $(wildcard tests/model/vsm_*.c)
 MODEL_HDR := tests/model/vsm.h
-COMMON_SV := tests/common/vsm_dpi_pkg.sv
+COMMON_SV := $(sort $(wildcard tests/common/*_pkg.sv))
 SV_ALL := $(shell find rtl tests -name '*.sv' | sort)
 
 # Simulation: random initial state, assertions on, no host-specific code.
