@@ -4,6 +4,7 @@
 
 module tb_vs_cordic;
   import vs_pkg::*;
+  import tb_rand_pkg::*;
   import vsm_dpi_pkg::*;
 
   localparam int unsigned NUM_OPS = 24000;
@@ -56,7 +57,7 @@ module tb_vs_cordic;
   always #5 clk = ~clk;
 
   // ---------------------------------------------------------------- bench state
-  longint unsigned prng_state;
+  tb_rand rng;  // built from the seed at the start of the run
   longint cyc = 0;  // number of the last rising edge
   op_t ops[$];  // issued, not yet answered
   int errors = 0;
@@ -80,19 +81,6 @@ module tb_vs_cordic;
   int unsigned reset_edges = 0;  // rising edges seen in the current reset
   bit done = 1'b0;
 
-  // xorshift64*: the bench's own fixed-seed generator
-  function automatic longint unsigned rnd64();
-    prng_state = prng_state ^ (prng_state >> 12);
-    prng_state = prng_state ^ (prng_state << 25);
-    prng_state = prng_state ^ (prng_state >> 27);
-    return prng_state * 64'h2545_f491_4f6c_dd1d;
-  endfunction
-
-  function automatic int unsigned rnd(int unsigned bound);  // 0 .. bound-1
-    longint unsigned draw = rnd64() >> 16;
-    return int'(draw % longint'(bound));
-  endfunction
-
   function automatic void fail(string msg);
     errors++;
     if (errors <= MAX_REPORTED) $display("ERROR at clock %0d: %s", cyc, msg);
@@ -113,9 +101,9 @@ module tb_vs_cordic;
 
   // A random signed value of 1 .. 32 significant bits.
   function automatic longint scaled_value();
-    int unsigned bits = 1 + rnd(32);
-    longint value = longint'(rnd64() >> (64 - bits));
-    if (rnd(2) == 1) value = -value;
+    int unsigned bits = 1 + rng.below(32);
+    longint value = longint'(rng.next64() >> (64 - bits));
+    if (rng.below(2) == 1) value = -value;
     if (value > 64'sd2147483647) value = 64'sd2147483647;
     if (value < -64'sd2147483648) value = -64'sd2147483648;
     return value;
@@ -123,7 +111,7 @@ module tb_vs_cordic;
 
   function automatic longint extreme_value();
     int unsigned choice;
-    choice = rnd(4);
+    choice = rng.below(4);
     case (choice)
       0: return -64'sd2147483648;
       1: return 64'sd2147483647;
@@ -134,19 +122,19 @@ module tb_vs_cordic;
 
   task automatic gen_vector(output longint vx, output longint vy, output vec_class_e vclass);
     int unsigned choice;
-    vclass = vec_class_e'(rnd(VC_COUNT));
+    vclass = vec_class_e'(rng.below(VC_COUNT));
     case (vclass)
       VC_RANDOM_FULL: begin
-        vx = sx32(longint'(rnd64()));
-        vy = sx32(longint'(rnd64()));
+        vx = sx32(longint'(rng.next64()));
+        vy = sx32(longint'(rng.next64()));
       end
       VC_RANDOM_SCALED: begin
         vx = scaled_value();
         vy = scaled_value();
       end
       VC_AXES: begin
-        longint mag = (rnd(4) == 0) ? extreme_value() : scaled_value();
-        if (rnd(2) == 1) begin
+        longint mag = (rng.below(4) == 0) ? extreme_value() : scaled_value();
+        if (rng.below(2) == 1) begin
           vx = mag;
           vy = 0;
         end else begin
@@ -155,24 +143,24 @@ module tb_vs_cordic;
         end
       end
       VC_PI: begin  // negative real axis and its two neighbours
-        longint mag = (rnd(3) == 0) ? -64'sd2147483648 : scaled_value();
+        longint mag = (rng.below(3) == 0) ? -64'sd2147483648 : scaled_value();
         if (mag > 0) mag = -mag;
         if (mag == 0) mag = -1;
         vx = mag;
-        vy = longint'(rnd(3)) - 1;
+        vy = longint'(rng.below(3)) - 1;
       end
       VC_EXTREME: begin
         vx = extreme_value();
         vy = extreme_value();
       end
       VC_SMALL: begin
-        vx = longint'(rnd(3)) - 1;
-        vy = longint'(rnd(3)) - 1;
-        if (rnd(4) == 0) vx = longint'(rnd(5)) - 2;
+        vx = longint'(rng.below(3)) - 1;
+        vy = longint'(rng.below(3)) - 1;
+        if (rng.below(4) == 0) vx = longint'(rng.below(5)) - 2;
       end
       default: begin  // diagonals and one component much smaller than the other
         longint mag = scaled_value();
-        choice = rnd(4);
+        choice = rng.below(4);
         case (choice)
           0: begin
             vx = mag;
@@ -183,12 +171,12 @@ module tb_vs_cordic;
             vy = (mag == -64'sd2147483648) ? 64'sd2147483647 : -mag;
           end
           2: begin
-            vx = longint'(rnd(3)) - 1;
+            vx = longint'(rng.below(3)) - 1;
             vy = mag;
           end
           default: begin
             vx = mag;
-            vy = longint'(rnd(3)) - 1;
+            vy = longint'(rng.below(3)) - 1;
           end
         endcase
       end
@@ -212,11 +200,11 @@ module tb_vs_cordic;
         16'h2000,
         16'he000
     };
-    if (rnd(3) == 0) begin
+    if (rng.below(3) == 0) begin
       special_angle_count++;
-      return special[rnd(14)];
+      return special[rng.below(14)];
     end
-    return rnd(65536);
+    return rng.below(65536);
   endfunction
 
   // Busy: an operation issued at k occupies clocks k+1 .. k+LATENCY-1.
@@ -235,30 +223,30 @@ module tb_vs_cordic;
     longint t;
     t         = cyc + 1;  // the clock being prepared
     req.valid = 1'b0;
-    req.mode  = vs_cordic_mode_e'(rnd(2));
-    req.x     = CIN_W'(rnd64());
-    req.y     = CIN_W'(rnd64());
-    req.angle = ANG_W'(rnd64());
+    req.mode  = vs_cordic_mode_e'(rng.below(2));
+    req.x     = CIN_W'(rng.next64());
+    req.y     = CIN_W'(rng.next64());
+    req.angle = ANG_W'(rng.next64());
     flush     = 1'b0;
     if (rst_n && !in_reset && !done) begin
       bit busy;
       busy = !expect_ready(t);
-      if (rnd(1000) < (busy ? flush_permille : flush_permille / 3)) begin
+      if (rng.below(1000) < (busy ? flush_permille : flush_permille / 3)) begin
         flush = 1'b1;  // never together with a request (the arm clock issues none)
       end else if (expect_ready(t) && issued < NUM_OPS) begin
         bit issue;
-        if (answer_clock(t)) issue = issue_back_to_back || (rnd(1000) < issue_permille);
-        else issue = (rnd(1000) < issue_permille);
+        if (answer_clock(t)) issue = issue_back_to_back || (rng.below(1000) < issue_permille);
+        else issue = (rng.below(1000) < issue_permille);
         if (issue) begin
           longint vx;
           longint vy;
           vec_class_e vclass;
           gen_vector(vx, vy, vclass);
           req.valid = 1'b1;
-          req.mode  = vs_cordic_mode_e'(rnd(2));
+          req.mode  = vs_cordic_mode_e'(rng.below(2));
           req.x     = CIN_W'(vx);
           req.y     = CIN_W'(vy);
-          req.angle = (req.mode == CORDIC_ROT) ? ANG_W'(gen_angle()) : ANG_W'(rnd64());
+          req.angle = (req.mode == CORDIC_ROT) ? ANG_W'(gen_angle()) : ANG_W'(rng.next64());
           class_count[req.mode][vclass]++;
           quadrant_count[req.mode][{vy<0, vx<0}]++;
           if (vx == -64'sd2147483648 && vy == -64'sd2147483648) both_min_count[req.mode]++;
@@ -373,7 +361,7 @@ module tb_vs_cordic;
   task automatic reset_in_operation();
     int unsigned choice;
     @(posedge clk);
-    choice = rnd(3);
+    choice = rng.below(3);
     case (choice)
       0: #1;
       1: #2;
@@ -384,7 +372,7 @@ module tb_vs_cordic;
     in_reset = 1'b1;
     rst_n = 1'b0;
     ops.delete();
-    repeat (2 + rnd(4)) @(negedge clk);  // at least one rising edge in reset
+    repeat (2 + rng.below(4)) @(negedge clk);  // at least one rising edge in reset
     #1 rst_n = 1'b1;
     in_reset = 1'b0;
   endtask
@@ -406,7 +394,7 @@ module tb_vs_cordic;
     seed = DEFAULT_SEED;
     reasons = "";
     void'($value$plusargs("seed=%d", seed));
-    prng_state = (seed == 0) ? DEFAULT_SEED : seed;
+    rng = new((seed == 0) ? DEFAULT_SEED : seed);
     foreach (class_count[m, c]) class_count[m][c] = 0;
     foreach (quadrant_count[m, q]) quadrant_count[m][q] = 0;
     both_min_count = '{0, 0};
@@ -431,9 +419,9 @@ module tb_vs_cordic;
     run_until(12000);
     // mixed phases with resets in operation
     for (int phase = 0; phase < 12; phase++) begin
-      issue_back_to_back = (rnd(2) == 1);
-      issue_permille = 20 + rnd(981);
-      flush_permille = rnd(8);
+      issue_back_to_back = (rng.below(2) == 1);
+      issue_permille = 20 + rng.below(981);
+      flush_permille = rng.below(8);
       run_until(12000 + (phase + 1) * (NUM_OPS - 12000) / 12 - 300);
       reset_in_operation();
       run_until(12000 + (phase + 1) * (NUM_OPS - 12000) / 12);

@@ -12,6 +12,7 @@
 
 module tb_vs_detect;
   import vs_pkg::*;
+  import tb_rand_pkg::*;
   import vsm_dpi_pkg::*;
 
   localparam vs_cfg_t CFG = VS_CFG_DEFAULT;
@@ -113,35 +114,10 @@ module tb_vs_detect;
   always #5 clk = ~clk;
 
   // ---------------------------------------------------------------- bench utilities
-  longint unsigned prng_state;
+  tb_rand rng;  // built from the seed at the start of the run
   longint cyc = 0;
   int errors = 0;
   longint checks = 0;
-
-  function automatic longint unsigned rnd64();
-    prng_state = prng_state ^ (prng_state >> 12);
-    prng_state = prng_state ^ (prng_state << 25);
-    prng_state = prng_state ^ (prng_state >> 27);
-    return prng_state * 64'h2545_f491_4f6c_dd1d;
-  endfunction
-
-  function automatic int unsigned rnd(int unsigned bound);  // 0 .. bound-1
-    longint unsigned draw = rnd64() >> 16;
-    return int'(draw % longint'(bound));
-  endfunction
-
-  function automatic longint rnd_range(longint lo, longint hi);  // lo .. hi
-    longint unsigned span = longint'(hi - lo) + 1;
-    return lo + longint'((rnd64() >> 1) % span);
-  endfunction
-
-  function automatic real rnd_real();  // [0, 1)
-    return real'(rnd64() >> 11) / 9007199254740992.0;
-  endfunction
-
-  function automatic real rnd_log(real lo_log2, real hi_log2);
-    return 2.0 ** (lo_log2 + (hi_log2 - lo_log2) * rnd_real());
-  endfunction
 
   int unsigned error_kinds[string];
 
@@ -408,8 +384,8 @@ module tb_vs_detect;
       0: return 16;
       1: return 17;
       2: return 20;
-      3: return (rnd(20) == 0) ? 16 + rnd(70) : 16 + rnd(9);
-      default: return 37 + rnd(30);  // the decision of n lands before frame n+1 starts
+      3: return (rng.below(20) == 0) ? 16 + rng.below(70) : 16 + rng.below(9);
+      default: return 37 + rng.below(30);  // the decision of n lands before frame n+1 starts
     endcase
   endfunction
 
@@ -437,15 +413,15 @@ module tb_vs_detect;
     ps_im = 0;
     if (kind == K_ZERO) return 1'b1;
     if (kind == K_TINY) begin
-      ps_re = longint'(rnd(7)) - 3;
-      ps_im = longint'(rnd(7)) - 3;
+      ps_re = longint'(rng.below(7)) - 3;
+      ps_im = longint'(rng.below(7)) - 3;
     end else begin
-      phi   = 6.283185307179586 * rnd_real();
+      phi   = 6.283185307179586 * rng.unit_real();
       ps_re = longint'($rtoi($floor(amp * $cos(phi) + 0.5)));
       ps_im = longint'($rtoi($floor(amp * $sin(phi) + 0.5)));
     end
-    p_re = fine ? (ps_re <<< FINE_SHIFT) + longint'(rnd(8)) : ps_re;
-    p_im = fine ? (ps_im <<< FINE_SHIFT) + longint'(rnd(8)) : ps_im;
+    p_re = fine ? (ps_re <<< FINE_SHIFT) + longint'(rng.below(8)) : ps_re;
+    p_im = fine ? (ps_im <<< FINE_SHIFT) + longint'(rng.below(8)) : ps_im;
     vsm_cordic_vec(ps_re, ps_im, mag, yres, ang);
     m10 = mag <<< MAG_CMP_SHIFT;
     case (kind)
@@ -455,14 +431,14 @@ module tb_vs_detect;
         if (hi > cap) hi = cap;
         if (hi > rsc_hi_req) hi = rsc_hi_req;
         if (m10 == 0 || lo > hi) return 1'b0;
-        rsc = rnd_range(lo, hi);
+        rsc = rng.range_long(lo, hi);
         thr = ref_thk * rsc;
       end
       K_TRUE_EDGE, K_EQUAL: begin
         lo = (rsc_lo_req > R_MIN) ? rsc_lo_req : R_MIN;
         hi = (rsc_hi_req < cap) ? rsc_hi_req : cap;
         if (m10 == 0 || lo > hi) return 1'b0;
-        rsc = rnd_range(lo, hi);
+        rsc = rng.range_long(lo, hi);
         thr = (kind == K_EQUAL) ? m10 : m10 - 1;
       end
       K_RATIO: begin
@@ -472,14 +448,14 @@ module tb_vs_detect;
         if (lo < R_MIN) lo = R_MIN;
         hi = (rsc_hi_req < cap) ? rsc_hi_req : cap;
         if (lo > hi) return 1'b0;
-        rsc = rnd_range(lo, hi);
+        rsc = rng.range_long(lo, hi);
         thr = ref_thk * rsc;
       end
       default: begin  // K_RMIN, K_TINY: R below the energy floor
         lo = (rsc_lo_req > 0) ? rsc_lo_req : 0;
         hi = (rsc_hi_req < R_MIN - 1) ? rsc_hi_req : R_MIN - 1;
         if (lo > hi) return 1'b0;
-        rsc = rnd_range(lo, hi);
+        rsc = rng.range_long(lo, hi);
         thr = ref_thk * rsc;
       end
     endcase
@@ -506,7 +482,7 @@ module tb_vs_detect;
   function automatic kind_e quiet_kind();
     int unsigned draw;
     if (cap_zero) return K_ZERO;
-    draw = rnd(100);
+    draw = rng.below(100);
     if (draw < 15) return K_ZERO;
     if (draw < 25) return K_TINY;
     if (draw < 50) return K_RMIN;
@@ -521,51 +497,53 @@ module tb_vs_detect;
       att_kind = ATT_TIMEOUT;
     end else if (cap_force_rejects > 0) begin
       cap_force_rejects--;
-      att_kind = att_e'(ATT_REJ_RATIO + rnd(3));
-    end else if (rnd(1000) < cap_pass_permille) begin
+      att_kind = att_e'(ATT_REJ_RATIO + rng.below(3));
+    end else if (rng.below(1000) < cap_pass_permille) begin
       att_kind = ATT_PASS;
     end else begin
-      draw = rnd(4);
+      draw = rng.below(4);
       att_kind = att_e'(ATT_TIMEOUT + draw);
     end
     if (cap_first_quiet >= 0) begin
       plan_quiet = cap_first_quiet;
       cap_first_quiet = -1;
     end else begin
-      plan_quiet = (rnd(4) == 0) ? rnd(3) : rnd(160);
+      plan_quiet = (rng.below(4) == 0) ? rng.below(3) : rng.below(160);
     end
-    if (att_kind == ATT_TIMEOUT) plan_plateau = MAX_SEARCH + 1 + rnd(40);
+    if (att_kind == ATT_TIMEOUT) plan_plateau = MAX_SEARCH + 1 + rng.below(40);
     else begin
-      draw = rnd(10);
+      draw = rng.below(10);
       if (draw == 0) plan_plateau = 1;
-      else if (draw == 1) plan_plateau = MAX_SEARCH - rnd(2);
-      else plan_plateau = 1 + rnd(150);
+      else if (draw == 1) plan_plateau = MAX_SEARCH - rng.below(2);
+      else plan_plateau = 1 + rng.below(150);
     end
-    draw = rnd(4);
+    draw = rng.below(4);
     if (draw == 0) plan_peak_k = 0;
     else if (draw == 1) plan_peak_k = plan_plateau - 1;
-    else plan_peak_k = rnd(plan_plateau);
-    if (plan_peak_k > MAX_SEARCH) plan_peak_k = rnd(MAX_SEARCH);
-    plan_tie_k = (rnd(3) == 0) ? plan_peak_k + 1 + rnd(8) : -1;
-    plan_amp   = rnd_log(15.0, 24.0);
+    else plan_peak_k = rng.below(plan_plateau);
+    if (plan_peak_k > MAX_SEARCH) plan_peak_k = rng.below(MAX_SEARCH);
+    plan_tie_k = (rng.below(3) == 0) ? plan_peak_k + 1 + rng.below(8) : -1;
+    plan_amp   = rng.log_uniform(15.0, 24.0);
   endfunction
 
   function automatic void plan_fine();
     int unsigned draw;
     real need;
     need = real'(ref_cr) * real'(ref_thk) / (1024.0 * 1.6467602) + 16384.0;
-    draw = rnd(5);
+    draw = rng.below(5);
     if (draw == 0) plan_fpeak = 0;
     else if (draw == 1) plan_fpeak = CAND_LEN - 1;
-    else plan_fpeak = rnd(CAND_LEN);
+    else plan_fpeak = rng.below(CAND_LEN);
     plan_ftie = -1;
-    if (rnd(3) == 0 && plan_fpeak < CAND_LEN - 1)
-      plan_ftie = (rnd(3) == 0) ? CAND_LEN - 1 : plan_fpeak + 1 + rnd(CAND_LEN - 1 - plan_fpeak);
-    if (att_kind == ATT_REJ_RATIO) plan_famp = rnd_log(14.0, 22.0);
-    else plan_famp = need * (1.5 + 4.0 * rnd_real());
+    if (rng.below(3) == 0 && plan_fpeak < CAND_LEN - 1) begin
+      if (rng.below(3) == 0) plan_ftie = CAND_LEN - 1;
+      else plan_ftie = plan_fpeak + 1 + rng.below(CAND_LEN - 1 - plan_fpeak);
+    end
+    if (att_kind == ATT_REJ_RATIO) plan_famp = rng.log_uniform(14.0, 22.0);
+    else plan_famp = need * (1.5 + 4.0 * rng.unit_real());
     if (plan_famp > 2.0 ** 28) plan_famp = 2.0 ** 28;
     plan_fpeak_set = 0;
-    plan_fr_eq = (rnd(4) == 0);
+    plan_fr_eq = (rng.below(4) == 0);
   endfunction
 
   // Result values for frame n, from the plan and the reference's state before result(n).
@@ -584,20 +562,20 @@ module tb_vs_detect;
       ST_SEARCH: begin
         if (n < ref_t0 || n - ref_t0 < COARSE_W) begin
           // discarded or held off: values that would cross if they were read
-          if (rnd(4) != 0)
-            gen_value(fine, rnd_log(16.0, 24.0), K_TRUE, 0, PLATEAU_RSC_CAP, p_re, p_im, rsc, thr,
-                      ps_re, ps_im);
+          if (rng.below(4) != 0)
+            gen_value(fine, rng.log_uniform(16.0, 24.0), K_TRUE, 0, PLATEAU_RSC_CAP, p_re, p_im,
+                      rsc, thr, ps_re, ps_im);
           else
-            gen_value(fine, rnd_log(8.0, 24.0), quiet_kind(), 0, COARSE_RSC_CAP, p_re, p_im, rsc,
-                      thr, ps_re, ps_im);
+            gen_value(fine, rng.log_uniform(8.0, 24.0), quiet_kind(), 0, COARSE_RSC_CAP, p_re, p_im,
+                      rsc, thr, ps_re, ps_im);
         end else if (plan_quiet > 0) begin
           plan_quiet--;
-          gen_value(fine, rnd_log(8.0, 24.0), quiet_kind(), 0, COARSE_RSC_CAP, p_re, p_im, rsc, thr,
-                    ps_re, ps_im);
+          gen_value(fine, rng.log_uniform(8.0, 24.0), quiet_kind(), 0, COARSE_RSC_CAP, p_re, p_im,
+                    rsc, thr, ps_re, ps_im);
         end else begin
           // the crossing, k = 0 of the plateau
-          gen_value(fine, plateau_amp(0), (rnd(20) == 0) ? K_TRUE_EDGE : K_TRUE, 0, PLATEAU_RSC_CAP,
-                    p_re, p_im, rsc, thr, ps_re, ps_im);
+          gen_value(fine, plateau_amp(0), (rng.below(20) == 0) ? K_TRUE_EDGE : K_TRUE, 0,
+                    PLATEAU_RSC_CAP, p_re, p_im, rsc, thr, ps_re, ps_im);
           if (plan_peak_k == 0) begin
             plan_peak_re = p_re;
             plan_peak_im = p_im;
@@ -612,7 +590,7 @@ module tb_vs_detect;
             p_im = plan_peak_im;
             coarse_rsc_for(p_re, p_im, rsc, thr);
           end else begin
-            gen_value(fine, plateau_amp(k), (rnd(20) == 0) ? K_TRUE_EDGE : K_TRUE, 0,
+            gen_value(fine, plateau_amp(k), (rng.below(20) == 0) ? K_TRUE_EDGE : K_TRUE, 0,
                       PLATEAU_RSC_CAP, p_re, p_im, rsc, thr, ps_re, ps_im);
             if (k == plan_peak_k) begin
               plan_peak_re = p_re;
@@ -621,19 +599,19 @@ module tb_vs_detect;
           end
         end else begin
           kind = quiet_kind();
-          if (kind == K_ZERO && rnd(2) == 0) kind = K_RATIO;
-          gen_value(fine, rnd_log(8.0, 24.0), kind, 0, COARSE_RSC_CAP, p_re, p_im, rsc, thr, ps_re,
-                    ps_im);
+          if (kind == K_ZERO && rng.below(2) == 0) kind = K_RATIO;
+          gen_value(fine, rng.log_uniform(8.0, 24.0), kind, 0, COARSE_RSC_CAP, p_re, p_im, rsc, thr,
+                    ps_re, ps_im);
         end
       end
       ST_FINE: begin
         if (n < ref_t0) begin
-          gen_value(fine, rnd_log(16.0, 24.0), K_TRUE, 0, PLATEAU_RSC_CAP, p_re, p_im, rsc, thr,
-                    ps_re, ps_im);
+          gen_value(fine, rng.log_uniform(16.0, 24.0), K_TRUE, 0, PLATEAU_RSC_CAP, p_re, p_im, rsc,
+                    thr, ps_re, ps_im);
         end else if (n < ref_ws) begin
           // larger than the coming maximum and passing: ignored before the window
-          gen_value(fine, plan_famp * (1.5 + rnd_real()), K_TRUE, ref_cr, FINE_RSC_CAP, p_re, p_im,
-                    rsc, thr, ps_re, ps_im);
+          gen_value(fine, plan_famp * (1.5 + rng.unit_real()), K_TRUE, ref_cr, FINE_RSC_CAP, p_re,
+                    p_im, rsc, thr, ps_re, ps_im);
         end else begin
           off = n - ref_ws;
           if (off == plan_fpeak) fine_peak(p_re, p_im, rsc, thr);
@@ -646,11 +624,11 @@ module tb_vs_detect;
             // non-maximum values: passing ones where the attempt must fail, and
             // the reverse, so that only the maximum's compare can decide
             if (att_kind == ATT_PASS || att_kind == ATT_REJ_RATIO)
-              kind = (rnd(2) == 0) ? K_RATIO : K_RMIN;
-            else kind = (rnd(4) == 0) ? K_RATIO : K_TRUE;
+              kind = (rng.below(2) == 0) ? K_RATIO : K_RMIN;
+            else kind = (rng.below(4) == 0) ? K_RATIO : K_TRUE;
             if (!make_value(
                     fine,
-                    plan_famp * (0.3 + 0.55 * rnd_real()),
+                    plan_famp * (0.3 + 0.55 * rng.unit_real()),
                     kind,
                     (kind == K_TRUE) ? ref_cr : 0,
                     FINE_RSC_CAP,
@@ -667,7 +645,7 @@ module tb_vs_detect;
         end
       end
       default: begin  // results not read: random values, half of them passing
-        gen_value(fine, rnd_log(8.0, 26.0), (rnd(2) == 0) ? K_TRUE : quiet_kind(), 0,
+        gen_value(fine, rng.log_uniform(8.0, 26.0), (rng.below(2) == 0) ? K_TRUE : quiet_kind(), 0,
                   fine ? FINE_RSC_CAP : COARSE_RSC_CAP, p_re, p_im, rsc, thr, ps_re, ps_im);
       end
     endcase
@@ -692,7 +670,7 @@ module tb_vs_detect;
     vsm_cordic_vec(p_re, p_im, mag, yres, ang);
     hi = (ref_thk > 0) ? ((mag <<< MAG_CMP_SHIFT) - 1) / ref_thk : PLATEAU_RSC_CAP;
     if (hi > PLATEAU_RSC_CAP) hi = PLATEAU_RSC_CAP;
-    rsc = (hi >= R_MIN) ? rnd_range(R_MIN, hi) : R_MIN;
+    rsc = (hi >= R_MIN) ? rng.range_long(R_MIN, hi) : R_MIN;
     thr = ref_thk * rsc;
   endfunction
 
@@ -708,7 +686,7 @@ module tb_vs_detect;
     hi = (ref_thk > 0) ? ((mag <<< MAG_CMP_SHIFT) - 1) / ref_thk : FINE_RSC_CAP;
     if (hi > FINE_RSC_CAP) hi = FINE_RSC_CAP;
     low = (lo > R_MIN) ? lo : R_MIN;
-    rsc = (hi >= low) ? rnd_range(low, hi) : low;
+    rsc = (hi >= low) ? rng.range_long(low, hi) : low;
     thr = ref_thk * rsc;
   endfunction
 
@@ -1142,8 +1120,8 @@ module tb_vs_detect;
     vs_state_e st_view;
     smp.valid = 1'b1;
     smp.idx   = IDX_W'(m);
-    smp.i     = SAMPLE_W'(rnd64());
-    smp.q     = SAMPLE_W'(rnd64());
+    smp.i     = SAMPLE_W'(rng.next64());
+    smp.q     = SAMPLE_W'(rng.next64());
     if (!exp_in_reset) begin
       runs = exp_state inside {ST_SEARCH, ST_MAXSEARCH, ST_FINE, ST_ESTIMATE, ST_POST};
       `CHECK(run === runs, $sformatf("run_o %b in cycle 0 of frame %0d, expected %b", run, m, runs
@@ -1190,7 +1168,7 @@ module tb_vs_detect;
     res.fine = fr.fine;
     res.p_re = ACC_W'(p_re);
     res.p_im = ACC_W'(p_im);
-    res.r = fr.fine ? ACC_W'((rsc <<< FINE_SHIFT) + longint'(rnd(8))) : ACC_W'(rsc);
+    res.r = fr.fine ? ACC_W'((rsc <<< FINE_SHIFT) + longint'(rng.below(8))) : ACC_W'(rsc);
     res.r_scaled = RSC_W'(rsc);
     res.th_r = THR_W'(thr);
     ref_result(fr.n, fr.fine, p_re, p_im, rsc, thr, cyc);
@@ -1214,7 +1192,7 @@ module tb_vs_detect;
     n_abs = 0;
     clip_next = 0;
     ovr_next = 0;
-    next_smp_at = cyc + 1 + ((rnd(3) == 0) ? 0 : rnd(30));
+    next_smp_at = cyc + 1 + ((rng.below(3) == 0) ? 0 : rng.below(30));
   endfunction
 
   task automatic clock_step();
@@ -1234,16 +1212,16 @@ module tb_vs_detect;
     end
     // inputs of this clock
     arm = 1'b0;
-    thresh = 8'(rnd64());
+    thresh = 8'(rng.next64());
     smp = '0;
-    smp.idx = IDX_W'(rnd64());
-    smp.i = SAMPLE_W'(rnd64());
+    smp.idx = IDX_W'(rng.next64());
+    smp.i = SAMPLE_W'(rng.next64());
     res = '0;
-    res.idx = IDX_W'(rnd64());
-    res.p_re = ACC_W'(rnd64());
-    res.p_im = ACC_W'(rnd64());
-    res.r_scaled = RSC_W'(rnd64());
-    res.th_r = THR_W'(rnd64());
+    res.idx = IDX_W'(rng.next64());
+    res.p_re = ACC_W'(rng.next64());
+    res.p_im = ACC_W'(rng.next64());
+    res.r_scaled = RSC_W'(rng.next64());
+    res.th_r = THR_W'(rng.next64());
     arm_now = 1'b0;
     due = frames.size() > 0 && frames[0].at == cyc;
     if (reset_left > 0) begin
@@ -1279,20 +1257,20 @@ module tb_vs_detect;
       if (ovr_next) ovr_lvl = 1;
       clip_next = 0;
       ovr_next  = 0;
-      if (rnd(400000) == 0) clip_lvl = 1;
-      if (rnd(400000) == 0) ovr_lvl = 1;
+      if (rng.below(400000) == 0) clip_lvl = 1;
+      if (rng.below(400000) == 0) ovr_lvl = 1;
     end
     if (smp_on && cyc >= next_smp_at) begin
       // around the last frame, set the flags in its cycle 0 or just after it
       if (!arm_now && ref_st == ST_POST && n_abs == ref_f) begin
-        case (rnd(
+        case (rng.below(
             4
         ))
           0: clip_lvl = 1;
           1: clip_next = 1;
           default: ;
         endcase
-        case (rnd(
+        case (rng.below(
             4
         ))
           0: ovr_lvl = 1;
@@ -1309,7 +1287,7 @@ module tb_vs_detect;
         next_smp_at = cyc + gap_clocks();
       end
     end
-    if (arm_now && due && rnd(2) == 0) begin
+    if (arm_now && due && rng.below(2) == 0) begin
       // a result of a cancelled frame in the arm clock itself: never read
       res.valid = 1'b1;
       n_arm_clock_res++;
@@ -1350,7 +1328,7 @@ module tb_vs_detect;
 
   task automatic arm_with(int th);
     arm_req_thresh = th;
-    arm_align = (rnd(4) == 0);
+    arm_align = (rng.below(4) == 0);
     arm_req = 1;
     while (arm_req) wait_clocks(1);
   endtask
@@ -1362,10 +1340,10 @@ module tb_vs_detect;
   endtask
 
   function automatic int pick_thresh();
-    int unsigned draw = rnd(20);
+    int unsigned draw = rng.below(20);
     if (draw == 0) return 0;
     if (draw == 1) return 255;
-    return 16 + rnd(240);
+    return 16 + rng.below(240);
   endfunction
 
   // Run the capture until it has frozen and its symbol-start pulse is past.
@@ -1392,7 +1370,7 @@ module tb_vs_detect;
     int delay;
     seed = DEFAULT_SEED;
     void'($value$plusargs("seed=%d", seed));
-    prng_state = (seed == 0) ? DEFAULT_SEED : seed;
+    rng = new((seed == 0) ? DEFAULT_SEED : seed);
     foreach (n_arm_in_state[i]) n_arm_in_state[i] = 0;
     foreach (n_pass_gap[i]) n_pass_gap[i] = 0;
     ref_clear(0);
@@ -1422,7 +1400,7 @@ module tb_vs_detect;
         cap_gap_mode = mode;
         cap_pass_permille = 400;
         arm_with(pick_thresh());
-        finish_capture(rnd(400));
+        finish_capture(rng.below(400));
       end
     end
 
@@ -1445,20 +1423,20 @@ module tb_vs_detect;
 
     // random: arm in every state, resets in operation, all gap modes
     for (int cap = 0; cap < 70; cap++) begin
-      act = rnd(10);
-      cap_gap_mode = rnd(5);
-      cap_pass_permille = 300 + rnd(500);
+      act = rng.below(10);
+      cap_gap_mode = rng.below(5);
+      cap_pass_permille = 300 + rng.below(500);
       arm_with(pick_thresh());
       if (act < 6) begin
-        target = vs_state_e'(1 + rnd(6));
-        delay  = (target == ST_ESTIMATE) ? rnd(40) : rnd(16 * 40);
+        target = vs_state_e'(1 + rng.below(6));
+        delay  = (target == ST_ESTIMATE) ? rng.below(40) : rng.below(16 * 40);
         abort_in(target, delay);
       end else if (act < 8) begin
-        finish_capture(rnd(300));
+        finish_capture(rng.below(300));
       end else begin
-        abort_in(vs_state_e'(1 + rnd(6)), rnd(200));
-        reset_for(1 + rnd(5));
-        wait_clocks(rnd(400));  // samples in IDLE, then the next arm is from IDLE
+        abort_in(vs_state_e'(1 + rng.below(6)), rng.below(200));
+        reset_for(1 + rng.below(5));
+        wait_clocks(rng.below(400));  // samples in IDLE, then the next arm is from IDLE
       end
     end
     arm_with(pick_thresh());

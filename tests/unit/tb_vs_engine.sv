@@ -5,6 +5,7 @@
 
 module tb_vs_engine;
   import vs_pkg::*;
+  import tb_rand_pkg::*;
 
   localparam vs_cfg_t CFG = VS_CFG_DEFAULT;
   localparam int COARSE_LAG = CFG.short_len;
@@ -179,7 +180,7 @@ module tb_vs_engine;
   always #5 clk = ~clk;
 
   // ---------------------------------------------------------------- bench state
-  longint unsigned prng_state;
+  tb_rand rng;  // built from the seed at the start of the run
   longint cyc = 0;  // number of the last rising edge
   int errors = 0;
   bit in_reset = 1'b1;
@@ -273,19 +274,6 @@ module tb_vs_engine;
   longint rd_frozen = 0;
 
   // ---------------------------------------------------------------- helpers
-  // xorshift64*: the bench's own fixed-seed generator
-  function automatic longint unsigned rnd64();
-    prng_state = prng_state ^ (prng_state >> 12);
-    prng_state = prng_state ^ (prng_state << 25);
-    prng_state = prng_state ^ (prng_state >> 27);
-    return prng_state * 64'h2545_f491_4f6c_dd1d;
-  endfunction
-
-  function automatic int unsigned rnd(int unsigned bound);  // 0 .. bound-1
-    longint unsigned draw = rnd64() >> 16;
-    return int'(draw % longint'(bound));
-  endfunction
-
   function automatic void fail(string msg);
     errors++;
     if (errors <= MAX_REPORTED) $display("ERROR at clock %0d: %s", cyc, msg);
@@ -313,12 +301,12 @@ module tb_vs_engine;
   endfunction
 
   function automatic int rand_component();
-    return int'(rnd(1 << SAMPLE_W)) + SMP_MIN;
+    return int'(rng.below(1 << SAMPLE_W)) + SMP_MIN;
   endfunction
 
   function automatic int rail_or_random();
     int unsigned choice;
-    choice = rnd(4);
+    choice = rng.below(4);
     case (choice)
       0: return SMP_MIN;
       1: return SMP_MAX;
@@ -328,10 +316,10 @@ module tb_vs_engine;
 
   task automatic gen_sample(output int si, output int sq);
     if (seg_left <= 0) begin
-      data_mode   = data_mode_e'(rnd(DM_COUNT));
-      seg_left    = 50 + rnd(3000);
-      flip_period = (rnd(2) == 1) ? COARSE_LAG : FINE_LAG;
-      if (rnd(3) == 0) data_mode = DM_UNIFORM;
+      data_mode   = data_mode_e'(rng.below(DM_COUNT));
+      seg_left    = 50 + rng.below(3000);
+      flip_period = (rng.below(2) == 1) ? COARSE_LAG : FINE_LAG;
+      if (rng.below(3) == 0) data_mode = DM_UNIFORM;
     end
     seg_left--;
     case (data_mode)
@@ -353,8 +341,8 @@ module tb_vs_engine;
         sq = 0;
       end
       DM_SMALL: begin
-        si = int'(rnd(7)) - 3;
-        sq = int'(rnd(7)) - 3;
+        si = int'(rng.below(7)) - 3;
+        sq = int'(rng.below(7)) - 3;
       end
       default: begin
         si = rand_component();
@@ -366,15 +354,15 @@ module tb_vs_engine;
   function automatic int gap_clocks();
     case (rate_mode)
       RATE_EXACT: return PACE;
-      RATE_SLOW:  return PACE + int'(rnd(SLOW_GAP_MAX - PACE + 1));
-      default:    return (rnd(8) == 0) ? PACE + int'(rnd(SLOW_GAP_MAX - PACE + 1)) : PACE;
+      RATE_SLOW: return PACE + int'(rng.below(SLOW_GAP_MAX - PACE + 1));
+      default: return (rng.below(8) == 0) ? PACE + int'(rng.below(SLOW_GAP_MAX - PACE + 1)) : PACE;
     endcase
   endfunction
 
   function automatic logic [THK_W-1:0] gen_thk();
     int unsigned choice;
-    int unsigned thresh = rnd(256);
-    choice = rnd(8);
+    int unsigned thresh = rng.below(256);
+    choice = rng.below(8);
     case (choice)
       0: return '0;
       1: return THK_W'((255 * K_Q) >> 8);
@@ -513,25 +501,25 @@ module tb_vs_engine;
   endtask
 
   function automatic logic [ADDR_W-1:0] pick_rd_addr();
-    if (rnd(2) == 1) return ADDR_W'(drv_count - 1 - longint'(rnd(2 * FINE_WIN)));
-    return ADDR_W'(rnd(DEPTH));
+    if (rng.below(2) == 1) return ADDR_W'(drv_count - 1 - longint'(rng.below(2 * FINE_WIN)));
+    return ADDR_W'(rng.below(DEPTH));
   endfunction
 
   always @(negedge clk) begin
     longint t;
     t = cyc + 1;  // the clock being prepared
     smp.valid = 1'b0;
-    smp.idx = IDX_W'(rnd64());
-    smp.i = SAMPLE_W'(rnd64());
-    smp.q = SAMPLE_W'(rnd64());
+    smp.idx = IDX_W'(rng.next64());
+    smp.i = SAMPLE_W'(rng.next64());
+    smp.q = SAMPLE_W'(rng.next64());
     restart.valid = 1'b0;
-    restart.fine = rnd(2) == 1;
-    restart.at_idx = IDX_W'(rnd64());
+    restart.fine = rng.below(2) == 1;
+    restart.at_idx = IDX_W'(rng.next64());
     arm = 1'b0;
     if (!rst_n || in_reset) begin
       run = 1'b0;
       rd_req.valid = 1'b0;
-      rd_req.addr = ADDR_W'(rnd64());
+      rd_req.addr = ADDR_W'(rng.next64());
       drv_count = 0;
       next_smp_clock = t + 1;
     end else begin
@@ -551,7 +539,7 @@ module tb_vs_engine;
         // a sample presented in the arm clock belongs to the old capture
         if (arm_with_sample && samples_on) drive_sample(t);
         drv_count = 0;
-        next_smp_clock = t + 1 + ((rnd(2) == 1) ? 0 : longint'(rnd(40)));
+        next_smp_clock = t + 1 + ((rng.below(2) == 1) ? 0 : longint'(rng.below(40)));
       end else if (samples_on && t >= next_smp_clock) begin
         drive_sample(t);
         next_smp_clock = t + gap_clocks();
@@ -564,8 +552,8 @@ module tb_vs_engine;
       case (rd_state)
         RD_IDLE: begin
           rd_req.valid = 1'b0;
-          rd_req.addr  = ADDR_W'(rnd64());
-          if (!arm_req && !arm && rnd(1000) < rd_permille) begin
+          rd_req.addr  = ADDR_W'(rng.next64());
+          if (!arm_req && !arm && rng.below(1000) < rd_permille) begin
             rd_req.valid = 1'b1;
             rd_req.addr = pick_rd_addr();
             rd_state = RD_REQ;
@@ -575,7 +563,7 @@ module tb_vs_engine;
         RD_REQ: ;  // hold until granted
         default: begin
           rd_req.valid = 1'b0;
-          rd_req.addr  = ADDR_W'(rnd64());
+          rd_req.addr  = ADDR_W'(rng.next64());
         end
       endcase
     end
@@ -753,13 +741,13 @@ module tb_vs_engine;
         if (res_owner.gap == PACE) results_back_to_back++;
         else results_slow++;
         // the detector's decision, sent in cycle 36
-        decide = force_fine_restart || (rnd(1_000_000) < restart_ppm);
+        decide = force_fine_restart || (rng.below(1_000_000) < restart_ppm);
         if (decide && !rs_sched_valid && !rs_pend_valid && res_owner.n >= cur_t0) begin
           rs_sched_valid = 1'b1;
           rs_sched_clock = res_owner.t_start + CYC_DECIDE;
           rs_sched_at = res_owner.n + RESTART_LEAD +
-              ((rnd(4) == 0) ? longint'(rnd(restart_extra_max + 1)) : 0);
-          rs_sched_fine = force_fine_restart || (rnd(1000) < fine_permille);
+              ((rng.below(4) == 0) ? longint'(rng.below(restart_extra_max + 1)) : 0);
+          rs_sched_fine = force_fine_restart || (rng.below(1000) < fine_permille);
           force_fine_restart = 1'b0;
         end
       end
@@ -937,14 +925,14 @@ module tb_vs_engine;
     drop_req = 1'b1;
     drops++;
     wait_samples(nonrun_count);
-    do_arm(rnd(2) == 1);
+    do_arm(rng.below(2) == 1);
   endtask
 
   // Asynchronous assertion inside a clock, release after a falling edge.
   task automatic do_reset_in_operation();
     int unsigned choice;
     @(posedge clk);
-    choice = rnd(4);
+    choice = rng.below(4);
     case (choice)
       0: #1;
       1: #3;
@@ -956,25 +944,25 @@ module tb_vs_engine;
     in_reset = 1'b1;
     rst_n = 1'b0;
     forget_in_flight();
-    repeat (2 + rnd(5)) @(negedge clk);  // at least one rising edge in reset
+    repeat (2 + rng.below(5)) @(negedge clk);  // at least one rising edge in reset
     #1 rst_n = 1'b1;
     in_reset = 1'b0;
   endtask
 
   task automatic random_phase();
     int unsigned choice;
-    longint length = 500 + longint'(rnd(5000));
-    rate_mode = rate_e'(rnd(3));
-    choice = rnd(4);
+    longint length = 500 + longint'(rng.below(5000));
+    rate_mode = rate_e'(rng.below(3));
+    choice = rng.below(4);
     case (choice)
       0: restart_ppm = 0;
       1: restart_ppm = 250_000;
       2: restart_ppm = 20_000;
       default: restart_ppm = 2_000;
     endcase
-    fine_permille = rnd(1001);
-    restart_extra_max = (rnd(2) == 1) ? 0 : 40;
-    rd_permille = rnd(40);
+    fine_permille = rng.below(1001);
+    restart_extra_max = (rng.below(2) == 1) ? 0 : 40;
+    rd_permille = rng.below(40);
     for (int part = 0; part < 2; part++) begin
       wait_samples(length / 3);
       phase_action();
@@ -984,19 +972,19 @@ module tb_vs_engine;
 
   task automatic phase_action();
     int unsigned choice;
-    choice = rnd(7);
+    choice = rng.below(7);
     case (choice)
       0: do_arm(1'b0);
       1: do_arm(1'b1);
-      2: do_drop_and_rearm(20 + int'(rnd(600)));
+      2: do_drop_and_rearm(20 + int'(rng.below(600)));
       3: begin
         do_reset_in_operation();
-        wait_samples(10 + longint'(rnd(200)));  // IDLE: paced, nothing runs
+        wait_samples(10 + longint'(rng.below(200)));  // IDLE: paced, nothing runs
         do_arm(1'b0);
       end
       4: begin  // restarts right after arm, inside the arm masking
-        do_arm(rnd(2) == 1);
-        force_fine_restart = (rnd(2) == 1);
+        do_arm(rng.below(2) == 1);
+        force_fine_restart = (rng.below(2) == 1);
         restart_ppm = 250_000;
       end
       default: ;
@@ -1011,7 +999,7 @@ module tb_vs_engine;
     reasons = "";
     phases = 0;
     void'($value$plusargs("seed=%d", seed));
-    prng_state = (seed == 0) ? DEFAULT_SEED : seed;
+    rng = new((seed == 0) ? DEFAULT_SEED : seed);
     foreach (ring_known[a]) ring_known[a] = 1'b0;
     foreach (arm_at_cycle[c]) arm_at_cycle[c] = 0;
     foreach (hist_i[k]) begin
@@ -1023,7 +1011,7 @@ module tb_vs_engine;
     smp = '0;
     restart = '0;
     rd_req = '0;
-    thk = THK_W'(rnd64());
+    thk = THK_W'(rng.next64());
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     #1 rst_n = 1'b1;
@@ -1060,11 +1048,11 @@ module tb_vs_engine;
     for (int storm = 0; storm < 400; storm++) begin
       restart_ppm = 500_000;
       restart_extra_max = (storm % 2 == 0) ? 0 : 40;
-      fine_permille = rnd(1001);
+      fine_permille = rng.below(1001);
       if (storm == 200) rate_mode = RATE_MIXED;
-      do_arm(rnd(4) == 0);
-      if (rnd(2) == 1) force_fine_restart = 1'b1;
-      wait_clocks(1 + int'(rnd(120)));
+      do_arm(rng.below(4) == 0);
+      if (rng.below(2) == 1) force_fine_restart = 1'b1;
+      wait_clocks(1 + int'(rng.below(120)));
     end
     // random phases
     while (samples_total < TARGET_SAMPLES || phases < 20) begin

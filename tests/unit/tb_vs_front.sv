@@ -5,6 +5,7 @@
 
 module tb_vs_front
   import vs_pkg::*;
+  import tb_rand_pkg::*;
 ;
 
   localparam vs_cfg_t CFG = VS_CFG_DEFAULT;
@@ -47,18 +48,7 @@ module tb_vs_front
   );
 
   // ---------------------------------------------------------------- random numbers
-  longint unsigned rng_state = 64'h5EED_0000_0000_F201;
-
-  function automatic int unsigned rnd32();
-    rng_state = rng_state ^ (rng_state >> 12);
-    rng_state = rng_state ^ (rng_state << 25);
-    rng_state = rng_state ^ (rng_state >> 27);
-    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
-  endfunction
-
-  function automatic int unsigned rnd_range(int unsigned low, int unsigned high);
-    return low + (rnd32() % (high - low + 1));
-  endfunction
+  tb_rand rng = new(64'h5EED_0000_0000_F201);
 
   // ---------------------------------------------------------------- bookkeeping
   longint unsigned clock_count = 0;  // clocks since time 0; the clock being driven
@@ -229,8 +219,8 @@ module tb_vs_front
                       input logic signed [SAMPLE_W-1:0] sample_q);
     arm_pulse = arm;
     smp_valid = strobe;
-    smp_i = strobe ? sample_i : SAMPLE_W'(rnd32());
-    smp_q = strobe ? sample_q : SAMPLE_W'(rnd32());
+    smp_i = strobe ? sample_i : SAMPLE_W'(rng.next32());
+    smp_q = strobe ? sample_q : SAMPLE_W'(rng.next32());
     @(posedge clk);
     if (rst_n) model_step(arm, strobe, sample_i, sample_q);
     clock_count++;
@@ -240,20 +230,20 @@ module tb_vs_front
 
   function automatic logic signed [SAMPLE_W-1:0] random_sample();
     int unsigned choice;
-    choice = rnd_range(0, 31);
+    choice = rng.range(0, 31);
     case (choice)
       0: return RAIL_LOW;
       1: return RAIL_HIGH;
       2: return RAIL_LOW + 1;
       3: return RAIL_HIGH - 1;
-      default: return SAMPLE_W'(rnd32());
+      default: return SAMPLE_W'(rng.next32());
     endcase
   endfunction
 
   // Data that is not full scale on either component.
   function automatic logic signed [SAMPLE_W-1:0] inner_sample();
     logic signed [SAMPLE_W-1:0] value;
-    do value = SAMPLE_W'(rnd32()); while (full_scale(value));
+    do value = SAMPLE_W'(rng.next32()); while (full_scale(value));
     return value;
   endfunction
 
@@ -286,7 +276,7 @@ module tb_vs_front
   // clocks with strobes arriving, released in mid-period. Called between ticks.
   task automatic reset_in_operation();
     bit before_edge;
-    before_edge = 1'(rnd32());
+    before_edge = 1'(rng.next32());
     arm_pulse   = 1'b0;
     smp_valid   = 1'b0;
     if (!before_edge) begin
@@ -294,7 +284,7 @@ module tb_vs_front
       model_step(1'b0, 1'b0, '0, '0);
       clock_count++;
     end
-    #(rnd_range(PHASE_MARGIN, HALF_PERIOD - PHASE_MARGIN));
+    #(rng.range(PHASE_MARGIN, HALF_PERIOD - PHASE_MARGIN));
     rst_n = 1'b0;
     n_resets++;
     model_reset();
@@ -308,7 +298,7 @@ module tb_vs_front
     end
     @(negedge clk);
     compare_outputs();
-    repeat (rnd_range(2, 5)) tick(1'b0, 1'(rnd32()), random_sample(), random_sample());
+    repeat (rng.range(2, 5)) tick(1'b0, 1'(rng.next32()), random_sample(), random_sample());
     rst_n = 1'b1;
   endtask
 
@@ -328,12 +318,12 @@ module tb_vs_front
     for (int unsigned distance = 1; distance < PACE; distance++) begin
       repeat (8) begin
         strobe_at(distance, random_sample(), random_sample());
-        strobe_at(PACE + rnd_range(0, 1), random_sample(), random_sample());
+        strobe_at(PACE + rng.range(0, 1), random_sample(), random_sample());
       end
     end
     // Several early strobes between two accepted ones.
     repeat (100) begin
-      for (int unsigned distance = 1; distance < PACE; distance += rnd_range(1, 6)) begin
+      for (int unsigned distance = 1; distance < PACE; distance += rng.range(1, 6)) begin
         strobe_at(distance, random_sample(), random_sample());
       end
       strobe_at(PACE, random_sample(), random_sample());
@@ -342,10 +332,10 @@ module tb_vs_front
 
   task automatic phase_continuous();
     repeat (40) begin
-      repeat (rnd_range(PACE, 40 * PACE)) strobe_random();
+      repeat (rng.range(PACE, 40 * PACE)) strobe_random();
       n_continuous_runs++;
-      idle(rnd_range(0, 3 * PACE));
-      if (rnd_range(0, 1) == 1) arm(1'(rnd32()));
+      idle(rng.range(0, 3 * PACE));
+      if (rng.range(0, 1) == 1) arm(1'(rng.next32()));
     end
   endtask
 
@@ -359,18 +349,18 @@ module tb_vs_front
       for (int component = 0; component < 2; component++) begin
         for (int which = 0; which < 4; which++) begin
           arm(1'b0);
-          repeat (rnd_range(
+          repeat (rng.range(
               1, 4
           ))
-          strobe_at(PACE + rnd_range(0, 3), inner_sample(), inner_sample());
-          strobe_at(rnd_range(1, PACE - 1), component == 0 ? values[rnd_range(0, 1
-                    )] : inner_sample(), component == 1 ? values[rnd_range(0, 1)] : inner_sample());
+          strobe_at(PACE + rng.range(0, 3), inner_sample(), inner_sample());
+          strobe_at(rng.range(1, PACE - 1), component == 0 ? values[rng.range(0, 1
+                    )] : inner_sample(), component == 1 ? values[rng.range(0, 1)] : inner_sample());
           if (component == 0) strobe_at(PACE, values[which], inner_sample());
           else strobe_at(PACE, inner_sample(), values[which]);
-          repeat (rnd_range(
+          repeat (rng.range(
               0, 3
           ))
-          strobe_at(PACE + rnd_range(0, 3), random_sample(), random_sample());
+          strobe_at(PACE + rng.range(0, 3), random_sample(), random_sample());
         end
       end
     end
@@ -382,8 +372,8 @@ module tb_vs_front
     arm(1'b1);
     start = n_accepted;
     while (n_accepted - start < WRAP_SAMPLES) begin
-      if (rnd_range(0, 99) < 5) strobe_at(rnd_range(1, PACE - 1), random_sample(), random_sample());
-      strobe_at(PACE + (rnd_range(0, 3) == 0 ? rnd_range(1, 4) : 0), random_sample(),
+      if (rng.range(0, 99) < 5) strobe_at(rng.range(1, PACE - 1), random_sample(), random_sample());
+      strobe_at(PACE + (rng.range(0, 3) == 0 ? rng.range(1, 4) : 0), random_sample(),
                 random_sample());
     end
   endtask
@@ -393,13 +383,13 @@ module tb_vs_front
   // strobe in the clock after the arm clock.
   task automatic phase_arm();
     repeat (300) begin
-      strobe_at(PACE + rnd_range(0, 5), random_sample(), random_sample());
-      if (rnd_range(0, 1) == 1) strobe_at(rnd_range(1, PACE - 1), random_sample(), random_sample());
-      idle(rnd_range(0, PACE));
-      arm(1'(rnd_range(0, 3) != 0));
-      if (rnd_range(0, 1) == 1) strobe_random();
-      idle(rnd_range(0, 2 * PACE));
-      repeat (rnd_range(0, 4)) strobe_random();
+      strobe_at(PACE + rng.range(0, 5), random_sample(), random_sample());
+      if (rng.range(0, 1) == 1) strobe_at(rng.range(1, PACE - 1), random_sample(), random_sample());
+      idle(rng.range(0, PACE));
+      arm(1'(rng.range(0, 3) != 0));
+      if (rng.range(0, 1) == 1) strobe_random();
+      idle(rng.range(0, 2 * PACE));
+      repeat (rng.range(0, 4)) strobe_random();
     end
   endtask
 
@@ -408,25 +398,25 @@ module tb_vs_front
     end_clock = clock_count + 64'(clocks);
     while (clock_count < end_clock) begin
       int unsigned choice;
-      choice = rnd_range(0, 9999);
+      choice = rng.range(0, 9999);
       if (choice < 6000) begin
         // Legal spacing, mostly exact, sometimes slower.
-        strobe_at(PACE + (rnd_range(0, 2) == 0 ? rnd_range(1, 3 * PACE) : 0), random_sample(),
+        strobe_at(PACE + (rng.range(0, 2) == 0 ? rng.range(1, 3 * PACE) : 0), random_sample(),
                   random_sample());
       end else if (choice < 9000) begin
-        strobe_at(rnd_range(1, PACE - 1), random_sample(), random_sample());
+        strobe_at(rng.range(1, PACE - 1), random_sample(), random_sample());
       end else if (choice < 9900) begin
-        repeat (rnd_range(
+        repeat (rng.range(
             1, 3 * PACE
         )) begin
-          if (rnd_range(0, 1) == 1) strobe_random();
+          if (rng.range(0, 1) == 1) strobe_random();
           else idle(1);
         end
       end else if (choice < 9960) begin
-        idle(rnd_range(100, 3000));
+        idle(rng.range(100, 3000));
         n_long_idles++;
       end else if (choice < 9995) begin
-        arm(1'(rnd32()));
+        arm(1'(rng.next32()));
       end else begin
         reset_in_operation();
       end
@@ -435,7 +425,7 @@ module tb_vs_front
 
   initial begin
     int unsigned seed;
-    if ($value$plusargs("seed=%d", seed)) rng_state = 64'h5EED_0000_0000_0000 | 64'(seed);
+    if ($value$plusargs("seed=%d", seed)) rng = new(64'h5EED_0000_0000_0000 | 64'(seed));
     arm_pulse = 1'b0;
     smp_valid = 1'b0;
     smp_i = '0;
@@ -445,10 +435,10 @@ module tb_vs_front
     n_resets++;
     model_reset();
     @(negedge clk);
-    repeat (5) tick(1'b0, 1'(rnd32()), random_sample(), random_sample());
+    repeat (5) tick(1'b0, 1'(rng.next32()), random_sample(), random_sample());
     rst_n = 1'b1;
     // The first strobe after reset is accepted, whatever the distance.
-    idle(rnd_range(0, 3));
+    idle(rng.range(0, 3));
     strobe_random();
 
     phase_directed_spacing();
@@ -459,8 +449,8 @@ module tb_vs_front
     repeat (20) begin
       reset_in_operation();
       strobe_random();
-      strobe_at(rnd_range(1, PACE + 1), random_sample(), random_sample());
-      idle(rnd_range(0, 20));
+      strobe_at(rng.range(1, PACE + 1), random_sample(), random_sample());
+      idle(rng.range(0, 20));
     end
     phase_random(RANDOM_CLOCKS);
     idle(4);

@@ -5,6 +5,7 @@
 
 module tb_vs_readout
   import vs_pkg::*;
+  import tb_rand_pkg::*;
 ;
 
   localparam vs_cfg_t CFG = VS_CFG_DEFAULT;
@@ -84,18 +85,7 @@ module tb_vs_readout
   );
 
   // ---------------------------------------------------------------- random numbers
-  longint unsigned rng_state = 64'h5EED_0000_0000_4E0D;
-
-  function automatic int unsigned rnd32();
-    rng_state = rng_state ^ (rng_state >> 12);
-    rng_state = rng_state ^ (rng_state << 25);
-    rng_state = rng_state ^ (rng_state >> 27);
-    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
-  endfunction
-
-  function automatic int unsigned rnd_range(int unsigned low, int unsigned high);
-    return low + (rnd32() % (high - low + 1));
-  endfunction
+  tb_rand rng = new(64'h5EED_0000_0000_4E0D);
 
   // ---------------------------------------------------------------- bookkeeping
   longint unsigned clock_count = 0;
@@ -214,7 +204,7 @@ module tb_vs_readout
 
   function automatic vs_hdr_t junk_header();
     logic [HDR_BITS-1:0] bits;
-    for (int k = 0; k < HDR_BITS; k += 32) bits[k+:32] = rnd32();
+    for (int k = 0; k < HDR_BITS; k += 32) bits[k+:32] = rng.next32();
     return vs_hdr_t'(bits);
   endfunction
 
@@ -224,7 +214,7 @@ module tb_vs_readout
     header.n_cap = NCAP_W'(n_cap);
     header.short_cap = n_cap < DEPTH;
     // Mostly near the wrap, so that the capture crosses depth-1 -> 0.
-    if (rnd_range(0, 3) != 0) header.first_addr = ADDR_W'(DEPTH - rnd_range(1, n_cap));
+    if (rng.range(0, 3) != 0) header.first_addr = ADDR_W'(DEPTH - rng.range(1, n_cap));
     return header;
   endfunction
 
@@ -239,11 +229,11 @@ module tb_vs_readout
     // Ready of this clock.
     case (ready_mode)
       READY_ALWAYS: ready_level = 1'b1;
-      READY_RANDOM: ready_level = 1'(rnd32());
+      READY_RANDOM: ready_level = 1'(rng.next32());
       default: begin
         if (ready_run == 0) begin
           ready_level = ~ready_level;
-          ready_run   = ready_level ? rnd_range(1, 10) : rnd_range(1, MAX_READY_LOW);
+          ready_run   = ready_level ? rng.range(1, 10) : rng.range(1, MAX_READY_LOW);
         end
         ready_run--;
       end
@@ -253,7 +243,7 @@ module tb_vs_readout
     hdr = drive_frozen ? capture_hdr : junk_header();
     rd_ready = ready_level;
     rd_rsp.valid = rsp_valid_pipe[0];
-    rd_rsp.data = rsp_valid_pipe[0] ? rsp_data_pipe[0] : WORD_W'(rnd32());
+    rd_rsp.data = rsp_valid_pipe[0] ? rsp_data_pipe[0] : WORD_W'(rng.next32());
     for (int k = 0; k < RSP_LATENCY - 1; k++) begin
       rsp_valid_pipe[k] = rsp_valid_pipe[k+1];
       rsp_data_pipe[k]  = rsp_data_pipe[k+1];
@@ -381,7 +371,7 @@ module tb_vs_readout
 
   // Reset at a random phase for a few clocks, released in mid-period.
   task automatic reset_in_operation();
-    #(rnd_range(PHASE_MARGIN, HALF_PERIOD - PHASE_MARGIN));
+    #(rng.range(PHASE_MARGIN, HALF_PERIOD - PHASE_MARGIN));
     rst_n = 1'b0;
     n_resets++;
     drive_frozen  = 1'b0;
@@ -397,7 +387,7 @@ module tb_vs_readout
     prev_valid = 1'b0;
     prev_data  = '0;
     prev_last  = 1'b0;
-    repeat (rnd_range(
+    repeat (rng.range(
         2, 5
     )) begin
       tick();
@@ -418,13 +408,13 @@ module tb_vs_readout
     int unsigned choice;
     case (host_mode)
       HOST_FAST: return 0;
-      HOST_SLOW: return rnd_range(20, 150);
+      HOST_SLOW: return rng.range(20, 150);
       default: begin
-        choice = rnd_range(0, 99);
+        choice = rng.range(0, 99);
         if (choice < 50) return 0;
-        if (choice < 80) return rnd_range(1, 4);
-        if (choice < 95) return rnd_range(5, 30);
-        return rnd_range(31, 100);
+        if (choice < 80) return rng.range(1, 4);
+        if (choice < 95) return rng.range(5, 30);
+        return rng.range(31, 100);
       end
     endcase
   endfunction
@@ -433,7 +423,7 @@ module tb_vs_readout
     ro_next = 1'b0;
     forever begin
       @(posedge clk);
-      #(rnd_range(PHASE_MARGIN, CLK_PERIOD - PHASE_MARGIN));
+      #(rng.range(PHASE_MARGIN, CLK_PERIOD - PHASE_MARGIN));
       case (host_state)
         HOST_WAIT_VALID: begin
           if (ro_valid) begin
@@ -444,9 +434,9 @@ module tb_vs_readout
             end else begin
               host_state = HOST_RAISE_WAIT;
             end
-          end else if (spurious_ok && !ro_next && rnd_range(0, 39) == 0) begin
+          end else if (spurious_ok && !ro_next && rng.range(0, 39) == 0) begin
             ro_next = 1'b1;
-            host_delay = rnd_range(0, 4);
+            host_delay = rng.range(0, 4);
             host_state = HOST_SPURIOUS;
             n_spurious++;
           end
@@ -501,12 +491,12 @@ module tb_vs_readout
     longint unsigned start_clock;
     int unsigned per_byte;
     spurious_ok = 1'b1;
-    ticks(rnd_range(2, 40));
+    ticks(rng.range(2, 40));
     spurious_ok = 1'b0;
     ticks(SPURIOUS_GUARD);
     host_mode  = host;
     ready_mode = ready;
-    foreach (ring_image[k]) ring_image[k] = WORD_W'(rnd32());
+    foreach (ring_image[k]) ring_image[k] = WORD_W'(rng.next32());
     capture_hdr = random_header(n_cap);
     if (capture_hdr.cfo[CFO_W-1]) n_negative_cfo++;
     build_stream(capture_hdr);
@@ -532,14 +522,14 @@ module tb_vs_readout
       if (n_cap == DEPTH) n_complete_full++;
       if (int'(capture_hdr.first_addr) + n_cap > DEPTH) n_header_wraps++;
       spurious_ok = 1'b1;
-      ticks(rnd_range(DONE_SETTLE + 1, 120));
+      ticks(rng.range(DONE_SETTLE + 1, 120));
       arm();
     end else begin
       while (bytes_presented < end_after_bytes) begin
         tick();
         if (clock_count - start_clock > bound) die("watchdog: abort point not reached");
       end
-      ticks(rnd_range(0, 4));
+      ticks(rng.range(0, 4));
       n_aborts++;
       if (end_kind == END_ARM) arm();
       else reset_in_operation();
@@ -548,16 +538,16 @@ module tb_vs_readout
 
   function automatic int unsigned random_n_cap();
     int unsigned choice;
-    choice = rnd_range(0, 9);
-    if (choice < 3) return rnd_range(1, 5);
-    if (choice < 8) return rnd_range(6, 300);
-    if (choice < 9) return rnd_range(DEPTH - 3, DEPTH);
-    return rnd_range(1, DEPTH);
+    choice = rng.range(0, 9);
+    if (choice < 3) return rng.range(1, 5);
+    if (choice < 8) return rng.range(6, 300);
+    if (choice < 9) return rng.range(DEPTH - 3, DEPTH);
+    return rng.range(1, DEPTH);
   endfunction
 
   initial begin
     int unsigned seed;
-    if ($value$plusargs("seed=%d", seed)) rng_state = 64'h5EED_0000_0000_0000 | 64'(seed);
+    if ($value$plusargs("seed=%d", seed)) rng = new(64'h5EED_0000_0000_0000 | 64'(seed));
     for (int k = 0; k < RSP_LATENCY; k++) begin
       rsp_valid_pipe[k] = 1'b0;
       rsp_data_pipe[k]  = '0;
@@ -581,7 +571,7 @@ module tb_vs_readout
     // Small and tiny captures with every host and grant timing.
     for (int n_cap = 1; n_cap <= 5; n_cap++) begin
       for (int host = 0; host < 3; host++) begin
-        capture(n_cap, host_mode_e'(host), ready_mode_e'(rnd_range(0, 2)), END_COMPLETE, 0);
+        capture(n_cap, host_mode_e'(host), ready_mode_e'(rng.range(0, 2)), END_COMPLETE, 0);
       end
     end
     // Full ring, fast host, then irregular host with bursty grants.
@@ -589,37 +579,37 @@ module tb_vs_readout
     capture(DEPTH, HOST_IRREGULAR, READY_BURSTY, END_COMPLETE, 0);
     // Slow host on short captures.
     repeat (4)
-    capture(rnd_range(1, 12), HOST_SLOW, ready_mode_e'(rnd_range(0, 2)), END_COMPLETE, 0);
+    capture(rng.range(1, 12), HOST_SLOW, ready_mode_e'(rng.range(0, 2)), END_COMPLETE, 0);
     // Aborts by arm: before the first byte, in the header, in the samples.
     repeat (30) begin
       int unsigned n_cap;
       int unsigned total;
-      n_cap = rnd_range(1, 200);
+      n_cap = rng.range(1, 200);
       total = HDR_LEN + SAMPLE_BYTES * n_cap;
-      capture(n_cap, host_mode_e'(rnd_range(0, 2) == 1 ? HOST_IRREGULAR : HOST_FAST),
-              ready_mode_e'(rnd_range(0, 2)), END_ARM, rnd_range(0, 2) == 0 ? rnd_range(0, HDR_LEN
-              ) : rnd_range(0, total - 2));
+      capture(n_cap, host_mode_e'(rng.range(0, 2) == 1 ? HOST_IRREGULAR : HOST_FAST),
+              ready_mode_e'(rng.range(0, 2)), END_ARM, rng.range(0, 2) == 0 ? rng.range(0, HDR_LEN
+              ) : rng.range(0, total - 2));
     end
     // Aborts while the last byte is valid (a slow host has not taken it yet).
     repeat (6) begin
       int unsigned n_cap;
-      n_cap = rnd_range(1, 6);
-      capture(n_cap, HOST_SLOW, ready_mode_e'(rnd_range(0, 2)), END_ARM,
+      n_cap = rng.range(1, 6);
+      capture(n_cap, HOST_SLOW, ready_mode_e'(rng.range(0, 2)), END_ARM,
               HDR_LEN + SAMPLE_BYTES * n_cap);
     end
     // A new capture right after an abort, then a few arm pulses while not frozen.
-    capture(rnd_range(1, 50), HOST_FAST, READY_RANDOM, END_COMPLETE, 0);
+    capture(rng.range(1, 50), HOST_FAST, READY_RANDOM, END_COMPLETE, 0);
     repeat (5) begin
-      ticks(rnd_range(1, 10));
+      ticks(rng.range(1, 10));
       arm();
     end
     // Reset in operation mid-stream.
     repeat (8) begin
       int unsigned n_cap;
-      n_cap = rnd_range(1, 100);
-      capture(n_cap, HOST_IRREGULAR, ready_mode_e'(rnd_range(0, 2)), END_RESET, rnd_range(
+      n_cap = rng.range(1, 100);
+      capture(n_cap, HOST_IRREGULAR, ready_mode_e'(rng.range(0, 2)), END_RESET, rng.range(
               0, HDR_LEN + SAMPLE_BYTES * n_cap - 2));
-      capture(rnd_range(1, 20), HOST_FAST, READY_ALWAYS, END_COMPLETE, 0);
+      capture(rng.range(1, 20), HOST_FAST, READY_ALWAYS, END_COMPLETE, 0);
     end
     // Random mix.
     repeat (60) begin
@@ -627,14 +617,14 @@ module tb_vs_readout
       int unsigned choice;
       host_mode_e  host;
       n_cap = random_n_cap();
-      host  = host_mode_e'(rnd_range(0, 2));
+      host  = host_mode_e'(rng.range(0, 2));
       if (host == HOST_SLOW && n_cap > 8) host = HOST_IRREGULAR;
-      choice = rnd_range(0, 9);
+      choice = rng.range(0, 9);
       if (choice < 7) begin
-        capture(n_cap, host, ready_mode_e'(rnd_range(0, 2)), END_COMPLETE, 0);
+        capture(n_cap, host, ready_mode_e'(rng.range(0, 2)), END_COMPLETE, 0);
       end else begin
-        capture(n_cap, host, ready_mode_e'(rnd_range(0, 2)), choice < 9 ? END_ARM : END_RESET,
-                rnd_range(0, HDR_LEN + SAMPLE_BYTES * n_cap - 2));
+        capture(n_cap, host, ready_mode_e'(rng.range(0, 2)), choice < 9 ? END_ARM : END_RESET,
+                rng.range(0, HDR_LEN + SAMPLE_BYTES * n_cap - 2));
       end
     end
     ticks(10);

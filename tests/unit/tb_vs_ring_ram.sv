@@ -5,6 +5,7 @@
 
 module tb_vs_ring_ram
   import vs_pkg::*;
+  import tb_rand_pkg::*;
 ;
 
   localparam vs_cfg_t CFG = VS_CFG_DEFAULT;
@@ -35,18 +36,7 @@ module tb_vs_ring_ram
   );
 
   // ---------------------------------------------------------------- random numbers
-  longint unsigned rng_state = 64'h5EED_0000_0000_7A41;
-
-  function automatic int unsigned rnd32();
-    rng_state = rng_state ^ (rng_state >> 12);
-    rng_state = rng_state ^ (rng_state << 25);
-    rng_state = rng_state ^ (rng_state >> 27);
-    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
-  endfunction
-
-  function automatic int unsigned rnd_range(int unsigned low, int unsigned high);
-    return low + (rnd32() % (high - low + 1));
-  endfunction
+  tb_rand rng = new(64'h5EED_0000_0000_7A41);
 
   // ---------------------------------------------------------------- bookkeeping
   longint unsigned clock_count = 0;
@@ -134,12 +124,12 @@ module tb_vs_ring_ram
       req.valid = 1'b1;
       req.write = write;
       req.addr  = ADDR_W'(addr);
-      req.wdata = write ? wdata : WORD_W'(rnd32());
+      req.wdata = write ? wdata : WORD_W'(rng.next32());
     end else begin
       req.valid = 1'b0;
-      req.write = 1'(rnd32());
-      req.addr  = ADDR_W'(rnd32());
-      req.wdata = WORD_W'(rnd32());
+      req.write = 1'(rng.next32());
+      req.addr  = ADDR_W'(rng.next32());
+      req.wdata = WORD_W'(rng.next32());
       if (req.write) n_idle_junk++;
     end
     #1;
@@ -187,13 +177,13 @@ module tb_vs_ring_ram
 
   function automatic logic [WORD_W-1:0] random_word();
     int unsigned choice;
-    choice = rnd_range(0, 15);
+    choice = rng.range(0, 15);
     case (choice)
       0: return '0;
       1: return '1;
       2: return {WORD_W / 2{2'b01}};
       3: return {WORD_W / 2{2'b10}};
-      default: return WORD_W'(rnd32());
+      default: return WORD_W'(rng.next32());
     endcase
   endfunction
 
@@ -201,8 +191,8 @@ module tb_vs_ring_ram
   function automatic int unsigned written_address();
     int unsigned count;
     count = written_list.size();
-    if (rnd_range(0, 3) == 0) return written_list[count-1-rnd_range(0, (count>16?16 : count)-1)];
-    return written_list[rnd_range(0, count-1)];
+    if (rng.range(0, 3) == 0) return written_list[count-1-rng.range(0, (count>16?16 : count)-1)];
+    return written_list[rng.range(0, count-1)];
   endfunction
 
   // Reset at a random phase for a few idle clocks; the contents are kept (the ring
@@ -211,7 +201,7 @@ module tb_vs_ring_ram
     req.valid = 1'b0;
     #1;
     check_response();
-    #(rnd_range(PHASE_MARGIN, HALF_PERIOD - PHASE_MARGIN - 1));
+    #(rng.range(PHASE_MARGIN, HALF_PERIOD - PHASE_MARGIN - 1));
     rst_n = 1'b0;
     n_resets++;
     reset_stamp  = 64'(n_writes);
@@ -221,7 +211,7 @@ module tb_vs_ring_ram
     @(posedge clk);
     clock_count++;
     @(negedge clk);
-    repeat (rnd_range(2, 5)) idle();
+    repeat (rng.range(2, 5)) idle();
     rst_n = 1'b1;
   endtask
 
@@ -238,14 +228,14 @@ module tb_vs_ring_ram
     for (int k = DEPTH - 1; k > 0; k--) begin
       int unsigned other;
       int unsigned swap;
-      other = rnd_range(0, k) % DEPTH;
+      other = rng.range(0, k) % DEPTH;
       swap = order[k];
       order[k] = order[other];
       order[other] = swap;
     end
     for (int k = 0; k < INIT_READS; k++) begin
       tick(1'b1, 1'b0, order[k], '0, 1'b0);
-      if (rnd_range(0, 3) == 0) idle();
+      if (rng.range(0, 3) == 0) idle();
     end
     idle();
     if (init_data.size() != INIT_READS) die("initial-contents reads not all answered");
@@ -267,11 +257,11 @@ module tb_vs_ring_ram
   task automatic sweep_across_wrap();
     int unsigned start;
     int unsigned length;
-    start  = DEPTH - rnd_range(1, WRAP_ZONE);
-    length = rnd_range(2, 2 * WRAP_ZONE);
+    start  = DEPTH - rng.range(1, WRAP_ZONE);
+    length = rng.range(2, 2 * WRAP_ZONE);
     for (int k = 0; k < length; k++) begin
       write(start + k, random_word());
-      if (rnd_range(0, 3) == 0) idle();
+      if (rng.range(0, 3) == 0) idle();
     end
     for (int k = 0; k < length; k++) begin
       read(start + k);
@@ -285,24 +275,24 @@ module tb_vs_ring_ram
     while (clock_count < end_clock) begin
       int unsigned choice;
       int unsigned addr;
-      choice = rnd_range(0, 999);
+      choice = rng.range(0, 999);
       if (choice < 330) begin
-        write(rnd32(), random_word());
+        write(rng.next32(), random_word());
       end else if (choice < 450) begin
         // The neighbour lane of a written sample, then the sample itself.
         addr = written_address();
         write(addr ^ 1, random_word());
-        if (rnd_range(0, 1) == 1) idle();
+        if (rng.range(0, 1) == 1) idle();
         read(addr);
       end else if (choice < 520) begin
         // Read in the clock right after the write.
-        addr = rnd32();
+        addr = rng.next32();
         write(addr, random_word());
         read(addr);
       end else if (choice < 820) begin
         read(written_address());
       end else if (choice < 990) begin
-        repeat (rnd_range(1, 4)) idle();
+        repeat (rng.range(1, 4)) idle();
       end else if (choice < 999) begin
         sweep_across_wrap();
       end else begin
@@ -313,7 +303,7 @@ module tb_vs_ring_ram
 
   initial begin
     int unsigned seed;
-    if ($value$plusargs("seed=%d", seed)) rng_state = 64'h5EED_0000_0000_0000 | 64'(seed);
+    if ($value$plusargs("seed=%d", seed)) rng = new(64'h5EED_0000_0000_0000 | 64'(seed));
     foreach (model_written[k]) begin
       model_written[k] = 1'b0;
       model_write_stamp[k] = 0;
@@ -331,7 +321,7 @@ module tb_vs_ring_ram
 
     phase_initial_contents();
     // Fill both lanes of some words, then the random mix.
-    repeat (256) write(rnd32(), random_word());
+    repeat (256) write(rng.next32(), random_word());
     repeat (20) sweep_across_wrap();
     phase_random(RANDOM_CLOCKS);
     // Everything written is still there.

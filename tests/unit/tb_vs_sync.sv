@@ -4,6 +4,7 @@
 // reset value, reset in operation, outputs moving only on a clock edge or a reset.
 
 module tb_vs_sync;
+  import tb_rand_pkg::*;
 
   localparam int unsigned CLK_PERIOD = 12500;  // 80 MHz in the default 1 ps unit
   localparam int unsigned HALF_PERIOD = CLK_PERIOD / 2;
@@ -35,18 +36,7 @@ module tb_vs_sync;
   );
 
   // ---------------------------------------------------------------- random numbers
-  longint unsigned rng_state = 64'h5EED_0000_0000_5C01;
-
-  function automatic int unsigned rnd32();
-    rng_state = rng_state ^ (rng_state >> 12);
-    rng_state = rng_state ^ (rng_state << 25);
-    rng_state = rng_state ^ (rng_state >> 27);
-    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
-  endfunction
-
-  function automatic int unsigned rnd_range(int unsigned low, int unsigned high);
-    return low + (rnd32() % (high - low + 1));
-  endfunction
+  tb_rand rng = new(64'h5EED_0000_0000_5C01);
 
   // ---------------------------------------------------------------- bookkeeping
   longint unsigned clock_count;
@@ -149,7 +139,7 @@ module tb_vs_sync;
   task automatic change_async_in(input logic value);
     int unsigned offset;
     @(posedge clk);
-    offset = rnd_range(PHASE_MARGIN, CLK_PERIOD - PHASE_MARGIN);
+    offset = rng.range(PHASE_MARGIN, CLK_PERIOD - PHASE_MARGIN);
     #(offset);
     async_in = value;
   endtask
@@ -163,7 +153,7 @@ module tb_vs_sync;
   task automatic reset_in_operation();
     int unsigned offset;
     @(posedge clk);
-    offset = rnd_range(PHASE_MARGIN, CLK_PERIOD - PHASE_MARGIN);
+    offset = rng.range(PHASE_MARGIN, CLK_PERIOD - PHASE_MARGIN);
     #(offset);
     if (async_in) n_reset_high++;
     rst_n = 1'b0;
@@ -172,7 +162,7 @@ module tb_vs_sync;
     #1;
     n_reset_checks++;
     if (sync_out !== 1'b0 || rise_out !== 1'b0) fail("outputs not 0 right after reset assertion");
-    repeat (rnd_range(3, 6)) @(negedge clk);
+    repeat (rng.range(3, 6)) @(negedge clk);
     rst_n = 1'b1;
   endtask
 
@@ -181,8 +171,8 @@ module tb_vs_sync;
     int unsigned choice;
     clock_count  = 0;
     n_edge_moves = 0;
-    if ($value$plusargs("seed=%d", seed)) rng_state = 64'h5EED_0000_0000_0000 | 64'(seed);
-    async_in = 1'(rnd32());
+    if ($value$plusargs("seed=%d", seed)) rng = new(64'h5EED_0000_0000_0000 | 64'(seed));
+    async_in = 1'(rng.next32());
     rst_n = 1'b1;
     // Power-on: the flops start random; reset is asserted before the first edge.
     #(PHASE_MARGIN);
@@ -194,25 +184,25 @@ module tb_vs_sync;
     n_resets++;
 
     while (clock_count < RUN_CLOCKS) begin
-      choice = rnd_range(0, 99);
+      choice = rng.range(0, 99);
       if (choice < 55) begin
         // A long level: the synchronized edge and its pulse in full view.
         change_async_in(~async_in);
-        idle_clocks(rnd_range(3, MAX_LEVEL_CLOCKS));
+        idle_clocks(rng.range(3, MAX_LEVEL_CLOCKS));
       end else if (choice < 85) begin
         // A short pulse or glitch of one to three clocks (or less than one).
         change_async_in(~async_in);
-        idle_clocks(rnd_range(0, 2));
+        idle_clocks(rng.range(0, 2));
         change_async_in(~async_in);
         n_short_pulses++;
-        idle_clocks(rnd_range(0, 4));
+        idle_clocks(rng.range(0, 4));
       end else if (choice < 98) begin
         // Several changes inside one period: only the value at the edge counts.
         int unsigned first_offset;
         int unsigned second_offset;
         @(posedge clk);
-        first_offset  = rnd_range(PHASE_MARGIN, CLK_PERIOD / 2);
-        second_offset = rnd_range(first_offset + 1, CLK_PERIOD - PHASE_MARGIN);
+        first_offset  = rng.range(PHASE_MARGIN, CLK_PERIOD / 2);
+        second_offset = rng.range(first_offset + 1, CLK_PERIOD - PHASE_MARGIN);
         #(first_offset);
         async_in = ~async_in;
         #(second_offset - first_offset);
@@ -226,9 +216,9 @@ module tb_vs_sync;
     // the synchronizer like any other rising edge.
     while (n_reset_high < MIN_RESET_HIGH) begin
       change_async_in(1'b1);
-      idle_clocks(rnd_range(0, 5));
+      idle_clocks(rng.range(0, 5));
       reset_in_operation();
-      idle_clocks(rnd_range(4, 10));
+      idle_clocks(rng.range(4, 10));
     end
     idle_clocks(10);
 
