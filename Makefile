@@ -34,7 +34,7 @@ SLANG_WAIVE := -Wno-empty-output-connection
 
 include tests/tests.mk
 
-.PHONY: all lint test elab clean format $(addprefix test-,$(TESTS))
+.PHONY: all lint test elab pnr clean format $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -55,6 +55,17 @@ elab:
 	@test -n "$${PDK_ROOT:-}" || { echo "elab: PDK_ROOT is not set"; exit 1; }
 	yosys -q -l $(BUILD)/elab/yosys.log -c lint/elab.tcl
 	@echo "elab: passed"
+
+# ------------------------------------------------------------------ pnr
+# The stock OpenROAD flow on IHP SG13G2, outside the per-landing CI; results,
+# reports and logs in build/pnr/.
+NUM_CORES ?= $(JOBS)
+pnr:
+	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -n "$${PDK_ROOT:-}" || { echo "pnr: PDK_ROOT is not set"; exit 1; }
+	@mkdir -p $(BUILD)/pnr
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr NUM_CORES=$(NUM_CORES)
 
 # ------------------------------------------------------------------ tests
 # A bench is one Verilator build in build/<bench>/; a test is one run of a bench

@@ -1,5 +1,5 @@
 # OpenROAD flow settings for volley_sync on IHP SG13G2 with its SRAM macro.
-# Use: make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk
+# Use: make pnr (the flow's Makefile with DESIGN_CONFIG set to this file).
 export DESIGN_NAME = volley_sync
 export DESIGN_NICKNAME = volley_sync
 export PLATFORM = ihp-sg13g2
@@ -11,13 +11,19 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export CORNERS = slow fast
 
-# The ring: one RM_IHPSG13_1P_2048x64_c2_bm_bist (626.70 x 784.48 um).
+# The ring: one RM_IHPSG13_1P_2048x64_c2_bm_bist (784.48 um wide, 626.70 um tall).
 SRAM_NAME = RM_IHPSG13_1P_2048x64_c2_bm_bist
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/$(SRAM_NAME).lef
-export ADDITIONAL_SLOW_LIBS = $(PLATFORM_DIR)/lib/$(SRAM_NAME)_slow_1p08V_125C.lib
-export ADDITIONAL_FAST_LIBS = $(PLATFORM_DIR)/lib/$(SRAM_NAME)_fast_1p32V_m55C.lib
-export ADDITIONAL_TYP_LIBS = $(PLATFORM_DIR)/lib/$(SRAM_NAME)_typ_1p20V_25C.lib
+# Liberty from the PDK: the platform's copies give A_DOUT a max_capacitance of
+# 6.4e-14 pF (farads written in a pF library), which stops the resizer
+# (RSZ-0169); the PDK's give 0.064 pF and are otherwise the same.
+SRAM_LIB_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+export ADDITIONAL_SLOW_LIBS = $(SRAM_LIB_DIR)/$(SRAM_NAME)_slow_1p08V_125C.lib
+export ADDITIONAL_FAST_LIBS = $(SRAM_LIB_DIR)/$(SRAM_NAME)_fast_1p32V_m55C.lib
+export ADDITIONAL_TYP_LIBS = $(SRAM_LIB_DIR)/$(SRAM_NAME)_typ_1p20V_25C.lib
 export ADDITIONAL_GDS = $(PLATFORM_DIR)/gds/$(SRAM_NAME).gds
+# The platform grid plus Metal5 stripes joining the macro's Metal4 supply pins.
+export PDN_TCL = $(FLOW_DIR)pdn.tcl
 
 # Macro plus a few thousand cells; the power ring wants 20 um inside the die.
 export DIE_AREA = 0 0 1100 1100
@@ -26,3 +32,7 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 20 20
 export USE_FILL = 1
 export TNS_END_PERCENT = 100
+# Hold is repaired on placement and global-route parasitics; the routed,
+# extracted netlist loses about 0.13 ns at the fast corner (macro A_DIN/A_ADDR
+# and short flop-to-flop paths), so repair with that much margin and more.
+export HOLD_SLACK_MARGIN = 0.2

@@ -125,10 +125,21 @@ What is built and runs in `make lint test elab` today:
 Figures above are from `make test` (the test named with each). The whole
 `make lint test elab` took 3 min 36 s on 8 cores.
 
-Not built yet: the coverage, formal and mutant targets, the gate-level
-check and `make pnr` of the requirements' sign-off list. `flow/` holds the
-OpenROAD settings and constraints, but no layout has been run through
-this repository's make targets, so no timing figure is claimed.
+Not built yet: the coverage, formal and mutant targets and the
+gate-level check of the requirements' sign-off list.
+
+`make pnr` runs the stock OpenROAD flow on `flow/config.mk` (one 80 MHz
+clock, delays on all ports, slow and fast corners) into `build/pnr/`,
+outside CI. One run of that flow command, on a copy of this tree before
+the hold margin was added to `flow/config.mk`, went from synthesis to GDS
+in 71 minutes on 4 cores: 14,450 instances, every net routed, no router
+DRC violation, setup met with 2.19 ns of slack at the slow corner and
+6.93 ns at the fast one (the worst paths are the ring read data through
+the lane mux and the capture enable), but hold missed by 0.12 ns at the
+fast corner after extraction (47 endpoints, mostly the macro's data and
+address pins). `HOLD_SLACK_MARGIN = 0.2` is now set for that; the rerun
+with it had not finished, so the release condition of `make pnr` is not
+met yet. KLayout DRC, LVS and the gate-level simulation were not run.
 
 ## Known issues
 
