@@ -24,13 +24,16 @@ For one term with newest sample a = x[k] and lagged sample b = x[k-L]:
    im(k) = a.Q*b.I - a.I*b.Q
    e(k)  = a.I*a.I + a.Q*a.Q          unsigned, at most 2^23
 
-   P(n) = sum over k = max(t0, n-W+1) .. n of re(k) + j im(k)
-   R(n) = sum over the same k of e(k)
+   P(n) = sum over k = max(t0, n-W+1)  .. n of re(k) + j im(k)
+   R(n) = sum over k = max(t0, n-WR+1) .. n of e(k)
+
+   coarse:  L = W = 64,     WR = L + W = 128   R spans every sample of P
+   fine:    L = 512, W = 1024, WR = W = 1024
 
 with x[j] = 0 for j < 0 (j counted from the arm point). The bounds
-``|re|, |im|, e <= 2^23`` give ``|P| <= W * 2^23`` and R <= W * 2^23, that is
-2^29 for the coarse window and 2^33 for the fine one; ACC_W = 35 holds
-both exactly. The accumulators add the twelve products in the order
+``|re|, |im|, e <= 2^23`` give ``|P| <= W * 2^23`` and R <= WR * 2^23: P
+at most 2^29 and R at most 2^30 in the coarse configuration, both at
+most 2^33 in the fine one; ACC_W = 35 holds all of them exactly. The accumulators add the twelve products in the order
 of the slot table with wrap-around 35-bit arithmetic; only the value in
 cycle 18 is defined, and it is exact.
 
@@ -40,7 +43,7 @@ Scaling
 .. code-block:: text
 
    coarse:  Ps = P                     (fits 31 bits, sign-extended to 32)
-            R_scaled = R               (at most 2^29)
+            R_scaled = R               (at most 2^30, 31 bits)
    fine:    Ps = P >>> FINE_SHIFT      (FINE_SHIFT = 3, at most 2^30, fits 32)
             R_scaled = R >> FINE_SHIFT (at most 2^30, 31 bits)
 
@@ -77,15 +80,33 @@ With mag(n) the CORDIC magnitude of Ps(n) (below), the compare is
 
 .. code-block:: text
 
-   cmp(n) = ((mag(n) << 10) > thR(n))  and  (R_scaled(n) >= r_min)
-            and  (n - t0 >= W)
+   cmp(n) = ((mag(n) << CMP_SHIFT) > thR(n))  and  (R_scaled(n) >= r_min)
+            and  (n - t0 >= WR)
 
-strict, exact integer arithmetic, no divider. All-zero input gives
-mag = 0, thR = 0 and R = 0, so cmp is false. The last term holds the
-compare off until the window has filled since the last restart t0: a
-sum of a few terms has a meaningless ratio (one term gives
-``|x[k-L]| / |x[k]|``), and after a restart its lagged samples are real
-data, so without it noise would cross at once.
+   CMP_SHIFT = 11 coarse, 10 fine
+
+strict, exact integer arithmetic, no divider. In the coarse
+configuration R spans both halves of P's 128 samples, so the ideal
+metric of a pure repetition is ``|P| = R/2``; the extra bit of the shift
+is that halving, ``K|P| > thK * R / 2``, and thresh_i keeps one meaning
+in both configurations: a fraction of the ideal metric, 1.0 on a clean
+repetition. All-zero input gives mag = 0, thR = 0 and R = 0, so cmp is
+false. The last term holds the compare off until the energy window
+has filled since the last restart t0: a sum of a few terms has a
+meaningless ratio (one term gives ``|x[k-L]| / |x[k]|``), and after a
+restart its lagged samples are real data, so without it noise would
+cross at once.
+
+Why the coarse R covers both halves: with R over the newer half only,
+a burst that ends in quiet leaves the lagged half full and the newer
+half empty, so ``|P|/R`` grows with the burst's level (about
+``A / (64 sigma)`` at its falling edge for an impulse of amplitude A in
+noise of rms sigma), and a decaying ringing ``x[k] = a^k e^(j w k)``
+gives ``|P|/R = a^-64 > 1`` at any SNR. Over both halves either edge of
+a burst gives a small ratio, and the ringing gives ``1 / cosh(64 / tau)``
+for a decay constant tau: below 0.5 (thresh_i = 128) for tau up to 48
+samples. The same four R products serve: the leaving operand is C,
+which the table reads anyway.
 
 CORDIC
 ------

@@ -62,7 +62,11 @@ ANG_W           16     angle at the interface, 2^16 units per circle
 CFO_W           20     cfo_o
 FINE_SHIFT      3      right shift of the fine sums before the CORDIC and compare
 K_Q             1686   round(K * 1024), K the 16-iteration CORDIC gain
-HDR_LEN         32     header bytes
-FORMAT_ID       0x01   header format byte
+CMP_SHIFT_C     11     left shift of the magnitude in the coarse compare
+CMP_SHIFT_F     10     left shift of the magnitude in the fine compare
+WR_COARSE       128    coarse energy window, 2 * short_len (derived)
+WR_FINE         1024   fine energy window, fine_win (derived)
+HDR_LEN         33     header bytes
+FORMAT_ID       0x02   header format byte
 SYM_PERIOD      640    fine_lag + cp_len (derived from the configuration)
 ==============  =====  ============================================================

@@ -35,8 +35,8 @@ States
      +--> MAXSEARCH <----------------------+                         |
             | !cmp(n): maximum found, det_o=1, restart fine          |
             v                                                        |
-           FINE --- window end, max fails the compare: det_o=0 ------+
-            | window end, max passes
+           FINE --- window end, max on an edge or fails: det_o=0 ----+
+            | window end, max inside and passes
             v
          ESTIMATE  rotation, vectoring, cfo_o, cfo_valid_o
             |
@@ -68,11 +68,12 @@ FINE       results before ws are ignored. For n in [ws, E]: the first
            result, and every later one with mag(n) > fmag, is taken:
            nf = n, fmag = mag(n), thf = ang(n), (xf, yf) = Ps(n),
            fr = R_scaled(n), fcmp = cmp(n). At n = E, after that
-           update, the maximum passes if fcmp and fr >= cr: if it
-           passes, the
-           boundary is B = nf + 1, the edge flag is (nf = ws or nf = E),
-           enter ESTIMATE; else det_o falls, count a fine rejection,
-           restart coarse, return to SEARCH.
+           update: if nf = ws or nf = E, the maximum lies on an edge of
+           the window: count an edge rejection, set the edge flag,
+           det_o falls, restart coarse, return to SEARCH. Else if
+           fcmp and fr >= cr, the maximum passes: the boundary is
+           B = nf + 1, enter ESTIMATE. Else det_o falls, count a fine
+           rejection, restart coarse, return to SEARCH.
 ESTIMATE   no result is read. The rotation request is in cycle 36 of
            frame E, the vectoring request in cycle 53, cfo_o and
            cfo_valid_o are set in cycle 70; then POST.
@@ -83,7 +84,17 @@ FROZEN     nothing is detected or written. A preamble arriving now is
 =========  ===========================================================
 
 Ties keep the earlier sample (the comparisons are strict). Search
-time-out and fine rejection counts saturate at 255.
+time-out, fine rejection and edge rejection counts saturate at 255;
+the edge flag stays set until arm.
+
+Why an edge maximum is rejected: a true element C peaks at B-1, at
+least 136 samples inside the window (section *The preamble*). A
+window placed from a false coarse maximum (a noise crossing in the
+lead-in, a transient) ends on the rising flank of the real fine peak,
+or starts on its falling flank, where the ratio and the energy can
+pass; its maximum is then the window's last or first sample. Rejecting
+it returns to SEARCH at once instead of reporting a boundary hundreds
+of samples off.
 
 Why fr >= cr: at the true fine maximum the fine window holds the two
 last copies of element C, so its scaled energy is about twice the
@@ -98,8 +109,8 @@ Outputs
 -------
 
 * ``det_o``: rises in cycle 36 of the sample whose result ends
-  MAXSEARCH, falls in cycle 36 of E on a fine rejection, cleared by
-  arm.
+  MAXSEARCH, falls in cycle 36 of E on a fine or an edge rejection,
+  cleared by arm.
 * ``cfo_o``, ``cfo_valid_o``: set in cycle 70 of E, held until arm.
 * ``frozen_o``: rises in cycle 5 of F, held until arm.
 * ``sym_start_o``: one pulse in cycle 1 of the sample with index
@@ -141,7 +152,11 @@ all-zero or tiny input           cmp is false (0 > 0 fails, R below r_min)
 compare holds max_search         search time-out counted, back to SEARCH
 samples after the crossing       (a tone or a periodic transient)
 fine maximum fails the compare   fine rejection counted, det_o falls, back
-                                 to SEARCH
+or the energy condition          to SEARCH
+fine maximum on the first or     edge rejection counted, edge flag set,
+last sample of the window        det_o falls, back to SEARCH
+switching transient (impulse,    the coarse compare over both halves stays
+burst, fast-decaying ringing)    below threshold; no det_o
 preamble during FROZEN           ignored; readout continues
 arm pulse in any state           capture aborted, readout aborted
                                  (ro_valid_o falls without ro_last_o),

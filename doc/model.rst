@@ -51,6 +51,46 @@ each part is scaled by 1/sqrt(number of subcarriers); random draws are
 made in the order short symbol, element C, payload, taps, noise. Noise,
 tone and short-only streams report the boundary -1.
 
+Mains switching transients
+--------------------------
+
+A switching supply on the mains disturbs the line once or twice per
+mains cycle. The generator makes three classes of such transients, on
+a noise floor of complex power ``sigma^2`` (rms ``sigma / sqrt(2)`` per
+component); a level is the peak power over ``sigma^2``, in dB, drawn
+uniformly in its range:
+
+=========  ===================================================  ==========
+class      waveform (k = 0 .. len-1 from the transient's start)  level
+=========  ===================================================  ==========
+impulse    ``A e^(j phi)``, one random phase for the whole       20 .. 50 dB
+           spike; len uniform in 1 .. 8
+ringing    ``A e^(-k / tau) e^(j (2 pi f k + phi))``; tau        10 .. 40 dB
+           log-uniform in 4 .. 256 samples, f uniform in
+           -0.4 .. 0.4 cycles per sample; len = ceil(tau *
+           ln(A / sigma)), where the envelope meets the noise
+burst      complex Gaussian noise of power ``A^2``; len          10 .. 40 dB
+           log-uniform in 16 .. 1000
+=========  ===================================================  ==========
+
+A is ``sigma * 10^(level / 20)``. A transient is added to the noise
+before the 12-bit rounding and clipping, like the frame. Transients
+come in trains, one class per train, each transient with its own
+parameters, spaced by TRAIN_PERIOD = 2048 samples plus a jitter
+uniform in -8 .. 8: the mains half cycle (50,000 samples at 5 MS/s
+and 50 Hz) compressed so that a test sees thousands of transients.
+A 2048-sample spacing still lets the detector finish any reaction to
+one transient (a MAXSEARCH, a fine window) before the next.
+
+A *frame after a transient* is a frame of the generator above with one
+transient of a given class whose last sample lies ``gap`` samples
+before the frame's first short-section sample; the lead-in is
+lengthened when the transient does not fit.
+
+Random draws of a transient are made in the order class parameters
+(level, then length or tau, then f), phase, waveform noise; the
+frame's own draws follow those of its transient.
+
 Bit-true estimator
 ------------------
 
@@ -92,6 +132,16 @@ vsm_gen_noise(seed, rms, n)             noise-only stream of n samples
 vsm_gen_tone(cfo, rms, n)               a pure complex tone (never ends a MAXSEARCH)
 vsm_gen_short_only(seed, snr_db, cfo,   the short section alone between noise: the
 rms, lead_in, tail)                     coarse stage fires, the fine check fails
+vsm_gen_transients(seed, cls, count,    noise with a train of count transients of class
+rms, lead_in)                           cls (0 impulse, 1 ringing, 2 burst, 3 none: the
+                                        same length of plain noise); rms per component
+                                        of the noise; returns the length
+vsm_gen_frame_after(seed, snr_db, cfo,  a frame after one transient of class cls, its
+rms, lead_in, n_payload, n_taps, cls,   last sample gap samples before the short
+gap)                                    section; returns the length
+vsm_gen_transient_info(k, start, len,   the truth of transient k of the stream: start
+level_db, tau, freq)                    index, length, level, tau and f (0 where the
+                                        class has none); returns its class, -1 if none
 vsm_gen_sample(k)                       sample k of the stream, {Q, I} in bits 23..0
 vsm_gen_boundary(), vsm_gen_cfo()       the truth
 vsm_est_reset()                         power-on state (IDLE)
@@ -134,9 +184,11 @@ Double-precision scorer
 -----------------------
 
 Over the same generated samples, in double precision: the coarse
-metric ``|P|/R`` with L = W = 64 against thresh_i/256, the maximum search
-with the same max_search, the fine sum with L = 512, W = 1024 over the
-same candidate window, timing B = argmax + 1, and the offset
+metric ``2|P|/R`` with L = W = 64 and R over the 128 samples that P
+spans, against thresh_i/256, the maximum search with the same
+max_search, the fine sum with L = 512, W = 1024 over the same
+candidate window (a maximum on its edge is no detection), timing
+B = argmax + 1, and the offset
 cfo = (8 thc + wrap(thf - 8 thc)) with thc, thf from atan2. It scores
 what the algorithm can do in exact arithmetic; the bit-true result is
 scored against the same truth, and the difference is what the fixed

@@ -40,8 +40,8 @@ clocks after the grant.
 Stream
 ------
 
-The stream is HDR_LEN = 32 header bytes followed by 3 * N_CAP sample
-bytes, 32 + 3 * N_CAP bytes in all; ro_last_o is set with the last.
+The stream is HDR_LEN = 33 header bytes followed by 3 * N_CAP sample
+bytes, 33 + 3 * N_CAP bytes in all; ro_last_o is set with the last.
 
 Let F be the last written index and N_CAP = min(depth, samples
 written since arm), counted by a saturating counter. The capture is
@@ -55,9 +55,10 @@ Header byte map (multi-byte fields little-endian):
 =====  ======  =================================================================
 byte   width   field
 =====  ======  =================================================================
-0      8       FORMAT_ID = 0x01
-1      8       flags: bit 0 clip, bit 1 overrun, bit 2 fine maximum at the window
-               edge, bit 3 short capture (N_CAP < depth), bits 7..4 zero
+0      8       FORMAT_ID = 0x02
+1      8       flags: bit 0 clip, bit 1 overrun, bit 2 edge rejection (a fine
+               maximum on a window edge was rejected since arm), bit 3 short
+               capture (N_CAP < depth), bits 7..4 zero
 2-3    16      N_CAP
 4-5    16      boundary position within the capture, B - first
 6-7    16      coarse maximum position within the capture, p - first
@@ -70,9 +71,13 @@ byte   width   field
 25-28  32      fine peak fmag = K|Ps_f(nf)|
 29     8       search time-out count (saturating)
 30     8       fine rejection count (saturating)
-31     8       check byte: XOR of bytes 0 to 30
+31     8       edge rejection count (saturating)
+32     8       check byte: XOR of bytes 0 to 31
 =====  ======  =================================================================
 
 The clip and overrun flags of the header are clip_o and overrun_o as
 seen in cycle 0 of frame F: clip covers samples 0 to F, overrun every
-early strobe before the strobe of F.
+early strobe before the strobe of F. Format 0x02 differs from 0x01 in
+bit 2 of the flags (0x01: the accepted fine maximum was on an edge,
+which 0x02 never accepts) and in byte 31, the edge rejection count,
+before the check byte.

@@ -23,10 +23,16 @@ S       x[n]             front-end sample register, copied into the
 A       x[n-L]           ring read, RAM slot 1
 B       x[n-W]           ring read, RAM slot 2
 C       x[n-W-L]         ring read, RAM slot 3
+E       x[n-WR]          R's leaving sample: C in the coarse
+                         configuration, B in the fine one (no read
+                         of its own)
 ======  ===============  ==========================================
 
-In the coarse configuration L = W = 64, so A and B are the same sample,
-read twice: one table serves both configurations. A lagged operand
+WR is the length of the energy window: WR = L + W = 128 in the coarse
+configuration, where R covers every sample that P spans (section
+*Bit-true arithmetic*), and WR = W = 1024 in the fine one. In the
+coarse configuration L = W = 64, so A and B are the same sample, read
+twice, and E = C: one table serves both configurations. A lagged operand
 whose sample is older than the arm point (index below 0) is *masked*:
 it multiplies as zero. The mask is applied when the multiplier operand
 is selected, never on the RAM output path.
@@ -58,8 +64,8 @@ cycle   RAM         multiplier request   accumulate (result  note
 5       --          S.Q * A.Q            Pre += (load)       C valid
 6       --          S.Q * A.I            Pre +=
 7       --          S.I * A.Q            Pim += (load)
-8       --          B.I * B.I            Pim -=
-9       --          B.Q * B.Q            R -=   (leave)
+8       --          E.I * E.I            Pim -=
+9       --          E.Q * E.Q            R -=   (leave)
 10      --          B.I * C.I            R -=   (leave)      R(n) final at end
 11      --          B.Q * C.Q            Pre -= (leave)
 12      --          B.Q * C.I            Pre -= (leave)
@@ -130,15 +136,18 @@ detector discards them. The scheduler holds one pending restart
 For frame n after a restart at t0:
 
 * entering terms (x[n], x[n-L]) are always accumulated;
-* leaving terms (x[n-W], x[n-W-L]) are accumulated only if
-  n - W >= t0, that is, only if their entering term was added;
+* P's leaving terms (x[n-W] conj(x[n-W-L])) are accumulated only if
+  n - W >= t0, and R's leaving terms (``|x[n-WR]|^2``) only if
+  n - WR >= t0: a leaving term is subtracted only if its entering term
+  was added. In the fine configuration the two conditions are the
+  same;
 * x[n-L] is masked if n - L < 0 and x[n-W-L] if n - W - L < 0, indices
   counted from the arm point; a lagged operand that is newer than the
   arm point but older than t0 is real ring data.
 
-So at every sample P(n) and R(n) equal the direct sum, over
-k = max(t0, n-W+1) .. n, of x[k] conj(x[k-L]) and ``|x[k]|^2``, with
-x[j] = 0 for j < 0. The conditions are kept with saturating fill
+So at every sample P(n) equals the direct sum of x[k] conj(x[k-L])
+over k = max(t0, n-W+1) .. n, and R(n) the direct sum of ``|x[k]|^2``
+over k = max(t0, n-WR+1) .. n, with x[j] = 0 for j < 0. The conditions are kept with saturating fill
 counters (samples since arm, samples since t0), so they hold however
 long the block runs.
 

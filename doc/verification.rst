@@ -58,7 +58,9 @@ model_numpy          the model's correlation of a frame against NumPy
 unit_front           strobes at 15, 16, 17 clocks, continuous smp_valid_i, random
                      gaps, both rails of I and Q, reset in operation
 unit_ring_ram        random reads and writes against a bench model, both lanes,
-                     address wrap, random initial contents never observed unwritten
+                     address wrap, random initial contents never observed unwritten;
+                     the macro's words and lanes seen through its array (any
+                     permutation of words or lanes fails)
 unit_sync            the synchronizer's two-clock delay and reset value
 unit_engine          vs_slot_sched with vs_corr and vs_mul: P, R, thR against a
                      direct sum in the bench at every sample, 100,000 random samples
@@ -67,17 +69,49 @@ unit_engine          vs_slot_sched with vs_corr and vs_mul: P, R, thR against a
 unit_cordic          vectoring and rotation against the model on random vectors in
                      all quadrants, axes, +-pi, extreme magnitudes; back to back
 unit_readout         host drivers at random phase, slow, fast and irregular; bytes
-                     against the specification's byte map; abort by arm
+                     against the specification's byte map; the handshake
+                     latencies of section *Readout* checked to the clock; abort
+                     by arm
 top_e2e              ten and more seeded frames, each armed, detected, estimated,
                      frozen and read out in full, against the model
 top_corners          half-spacing offsets, coarse angle near +-pi, strobes at 15
                      clocks, clipping, a frame during readout, arm mid-readout,
                      time-out, fine rejection, all-zero input, reset in operation
-top_arm              the arm pulse in every state with frames in flight
+top_arm              the arm pulse in every state with frames in flight, in every
+                     frame cycle 0 to 35 of a frame in flight, and a strobe in the
+                     arm-pulse clock itself
 top_stream           10^6 samples at 16 clocks per sample: zero drops
 top_targets          200 frames at 30 dB: timing within 8 samples for 95 %, offset
                      within 0.02 spacings; misses printed
+top_transients       2,000 and more seeded transients with no preamble at
+                     thresh_i 128, against the model: det_o rises, fine and edge
+                     rejections and search time-outs per class, printed; targets
+                     below
+top_after_transient  200 frames at 30 dB, each 64 to 2,000 samples after a
+                     transient of a random class: 95 % detected within 8 samples
+                     and 0.02 spacings; misses printed by name
+model_false_alarm    captures away from the frame in the bit-true model over
+                     300 frames at 30 dB at thresh_i 112 (none allowed), with the
+                     figures at 96 and 128 printed
 ===================  =============================================================
+
+Transient targets
+-----------------
+
+Measured by ``top_transients`` at thresh_i = 128, on transients alone
+(no preamble), classes and levels of section *Reference model*:
+
+============================  ================================================
+class                         target
+============================  ================================================
+impulse                       no det_o rise
+ringing, tau up to 32         no det_o rise (the coarse ratio of a clean
+samples                       ringing is at most 1/cosh(2) = 0.27 there)
+ringing, tau above 32         measured and printed (the ratio reaches 0.5 at
+                              tau = 48: such a ringing is a repetition)
+burst                         no more det_o rises than the same number of
+                              samples of plain noise gives in the same test
+============================  ================================================
 
 Every top-level test runs with a checker bound into the block that
 compares P and R with the model's direct sums at every result, checks

@@ -33,6 +33,16 @@ package vs_pkg;
       cp_len: 128
   };
 
+  // Energy window of each configuration: the coarse R spans all L + W samples
+  // of P, the fine R the window W (specification, "Bit-true arithmetic").
+  function automatic int unsigned wr_coarse(vs_cfg_t cfg);
+    return cfg.short_len + cfg.short_len;
+  endfunction
+
+  function automatic int unsigned wr_fine(vs_cfg_t cfg);
+    return cfg.fine_win;
+  endfunction
+
   // ---------------------------------------------------------------- widths
   localparam int unsigned SAMPLE_W = 12;
   localparam int unsigned WORD_W = 2 * SAMPLE_W;  // {Q, I} in the ring
@@ -59,9 +69,12 @@ package vs_pkg;
   localparam int unsigned FINE_SHIFT = 3;
   localparam int unsigned K_Q = 1686;  // round(K * 2^10), K = 1.6467602...
   localparam int unsigned CORDIC_ITERS = 16;
-  localparam int unsigned HDR_LEN = 32;
-  localparam logic [7:0] FORMAT_ID = 8'h01;
-  localparam int unsigned MAG_CMP_SHIFT = 10;  // mag << 10 against thK * R_scaled
+  localparam int unsigned HDR_LEN = 33;
+  localparam logic [7:0] FORMAT_ID = 8'h02;
+  // mag << shift against thK * R_scaled: the coarse R spans both halves of P,
+  // so its ideal metric is R/2 and the coarse shift carries one more bit.
+  localparam int unsigned CMP_SHIFT_C = 11;
+  localparam int unsigned CMP_SHIFT_F = 10;
 
   // Frame cycles of the slot table (specification, "Sample frame and slot table").
   localparam int unsigned SLOT_RESULT = 18;
@@ -215,7 +228,7 @@ package vs_pkg;
   typedef struct packed {
     logic                    clip;
     logic                    overrun;
-    logic                    edge_max;
+    logic                    edge_rej;   // a fine maximum on a window edge was rejected
     logic                    short_cap;
     logic [NCAP_W-1:0]       n_cap;
     logic [ADDR_W-1:0]       first_addr;
@@ -230,6 +243,7 @@ package vs_pkg;
     logic [MAG_HDR_W-1:0]    fmag;
     logic [CNT_W-1:0]        n_timeout;
     logic [CNT_W-1:0]        n_reject;
+    logic [CNT_W-1:0]        n_edge;
   } vs_hdr_t;
 
 endpackage

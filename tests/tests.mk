@@ -3,6 +3,7 @@
 
 BENCHES :=
 SIM_TESTS :=
+TESTS :=
 
 BENCHES += unit_sync
 unit_sync_TOP := tb_vs_sync
@@ -61,4 +62,11 @@ top_targets_BENCH := top
 top_targets_ARGS := +test=targets
 
 MODEL_TESTS := model_self model_numpy model_false_alarm
-TESTS := $(MODEL_TESTS) $(SIM_TESTS)
+$(eval $(call MODEL_TEST_RULE,model_self,$(BUILD)/model/selftest,$(BUILD)/model/selftest))
+$(eval $(call MODEL_TEST_RULE,model_numpy,$(BUILD)/model/dump,\
+  $(PYTHON) tests/model/numpy_xcheck.py $(BUILD)/model/dump))
+$(eval $(call MODEL_TEST_RULE,model_false_alarm,$(BUILD)/model/false_alarm,\
+  $(BUILD)/model/false_alarm tests/cases/model_false_alarm.txt))
+
+# Companion blocks append their tests to TESTS in their own tests.mk.
+TESTS += $(MODEL_TESTS) $(SIM_TESTS)
