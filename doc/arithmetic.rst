@@ -104,8 +104,8 @@ half empty, so ``|P|/R`` grows with the burst's level (about
 noise of rms sigma), and a decaying ringing ``x[k] = a^k e^(j w k)``
 gives ``|P|/R = a^-64 > 1`` at any SNR. Over both halves either edge of
 a burst gives a small ratio, and the ringing gives ``1 / cosh(64 / tau)``
-for a decay constant tau: below 0.5 (thresh_i = 128) for tau up to 48
-samples. The same four R products serve: the leaving operand is C,
+for a decay constant tau: below 0.5 (thresh_i = 128) for tau below
+48.6 samples. The same four R products serve: the leaving operand is C,
 which the table reads anyway.
 
 CORDIC

@@ -71,7 +71,7 @@ FINE       results before ws are ignored. For n in [ws, E]: the first
            update: if nf = ws or nf = E, the maximum lies on an edge of
            the window: count an edge rejection, set the edge flag,
            det_o falls, restart coarse, return to SEARCH. Else if
-           fcmp and fr >= cr, the maximum passes: the boundary is
+           fcmp and fr >= cr >> 1, the maximum passes: the boundary is
            B = nf + 1, enter ESTIMATE. Else det_o falls, count a fine
            rejection, restart coarse, return to SEARCH.
 ESTIMATE   no result is read. The rotation request is in cycle 36 of
@@ -83,7 +83,9 @@ FROZEN     nothing is detected or written. A preamble arriving now is
            ignored and the readout is not disturbed.
 =========  ===========================================================
 
-Ties keep the earlier sample (the comparisons are strict). Search
+Ties keep the earlier sample (the comparisons are strict). The
+restarting decisions are the end of MAXSEARCH, the search time-out,
+the fine rejection and the edge rejection. Search
 time-out, fine rejection and edge rejection counts saturate at 255;
 the edge flag stays set until arm.
 
@@ -96,9 +98,11 @@ pass; its maximum is then the window's last or first sample. Rejecting
 it returns to SEARCH at once instead of reporting a boundary hundreds
 of samples off.
 
-Why fr >= cr: at the true fine maximum the fine window holds the two
-last copies of element C, so its scaled energy is about twice the
-coarse energy at p (1024 samples shifted by 3 against 64). A burst that
+Why fr >= cr >> 1: at the true fine maximum the fine window holds the
+two last copies of element C, so its scaled energy (1024 samples
+shifted by 3) equals the coarse energy at p over its 128 samples, and
+twice the energy of one 64-sample half, cr >> 1. The margin of two is
+what the comparison keeps against noise. A burst that
 ends in quiet (the short section alone, a switching transient) leaves
 a fine maximum where the lagged half holds the burst and the newer
 half only noise: ``|P|/R`` there grows with the burst's SNR and passes the

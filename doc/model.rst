@@ -79,8 +79,10 @@ come in trains, one class per train, each transient with its own
 parameters, spaced by TRAIN_PERIOD = 2048 samples plus a jitter
 uniform in -8 .. 8: the mains half cycle (50,000 samples at 5 MS/s
 and 50 Hz) compressed so that a test sees thousands of transients.
-A 2048-sample spacing still lets the detector finish any reaction to
-one transient (a MAXSEARCH, a fine window) before the next.
+A reaction to one transient that reaches the fine stage lasts until
+p + 1799 and so can run into the next transient of the train; a test
+counts, per class, the transients that began while the detector was
+searching.
 
 A *frame after a transient* is a frame of the generator above with one
 transient of a given class whose last sample lies ``gap`` samples
@@ -90,6 +92,19 @@ lengthened when the transient does not fit.
 Random draws of a transient are made in the order class parameters
 (level, then length or tau, then f), phase, waveform noise; the
 frame's own draws follow those of its transient.
+
+Fixed choices of the transient generator: a train starts its first
+transient at index lead_in, draws its count - 1 jitters before any
+transient, so that every class of one seed and count (and class 3)
+gives the same length, and ends TRAIN_PERIOD + 2048 samples after the
+start of its last transient; the receiver noise of the whole stream is
+drawn last. A burst has no phase draw. Integer draws are ``1 + r mod 8``
+(impulse length) and ``r mod 17 - 8`` (jitter) of one 64-bit output r;
+a log-uniform value is ``lo * (hi / lo)^u`` and the burst length is
+rounded to the nearest integer. After a transient, "gap samples before"
+means the transient's last sample has index s - gap, s the first
+short-section sample; the lead-in grows to gap + len - 1 if needed, so
+that the transient starts at index 0 or later.
 
 Bit-true estimator
 ------------------
@@ -178,6 +193,8 @@ bit   name        meaning, frame cycle of this sample
 7     RAN         the frame ran (written and correlated)
 8     RESTART     the sums restarted at this sample
 9     CLIP        the sample is full scale
+10    EDGE        an edge rejection was counted on this result (sample
+                  E; DET_FALL is set with it, REJECT is not)
 ====  ==========  ==================================================
 
 Double-precision scorer

@@ -108,7 +108,7 @@ impulse                       no det_o rise
 ringing, tau up to 32         no det_o rise (the coarse ratio of a clean
 samples                       ringing is at most 1/cosh(2) = 0.27 there)
 ringing, tau above 32         measured and printed (the ratio reaches 0.5 at
-                              tau = 48: such a ringing is a repetition)
+                              tau = 48.6: such a ringing is a repetition)
 burst                         no more det_o rises than the same number of
                               samples of plain noise gives in the same test
 ============================  ================================================

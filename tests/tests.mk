@@ -61,12 +61,14 @@ SIM_TESTS += top_targets
 top_targets_BENCH := top
 top_targets_ARGS := +test=targets
 
-MODEL_TESTS := model_self model_numpy model_false_alarm
+MODEL_TESTS := model_self model_numpy model_false_alarm model_transients
 $(eval $(call MODEL_TEST_RULE,model_self,$(BUILD)/model/selftest,$(BUILD)/model/selftest))
 $(eval $(call MODEL_TEST_RULE,model_numpy,$(BUILD)/model/dump,\
   $(PYTHON) tests/model/numpy_xcheck.py $(BUILD)/model/dump))
 $(eval $(call MODEL_TEST_RULE,model_false_alarm,$(BUILD)/model/false_alarm,\
   $(BUILD)/model/false_alarm tests/cases/model_false_alarm.txt))
+$(eval $(call MODEL_TEST_RULE,model_transients,$(BUILD)/model/transients,\
+  $(BUILD)/model/transients tests/cases/model_transients.txt))
 
 # Companion blocks append their tests to TESTS in their own tests.mk.
 TESTS += $(MODEL_TESTS) $(SIM_TESTS)

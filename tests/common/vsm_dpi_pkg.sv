@@ -13,6 +13,13 @@ package vsm_dpi_pkg;
   localparam int unsigned VSM_EV_RAN = 32'h080;
   localparam int unsigned VSM_EV_RESTART = 32'h100;
   localparam int unsigned VSM_EV_CLIP = 32'h200;
+  localparam int unsigned VSM_EV_EDGE = 32'h400;
+
+  // Transient classes of vsm_gen_transients and vsm_gen_frame_after.
+  localparam int VSM_TR_IMPULSE = 0;
+  localparam int VSM_TR_RINGING = 1;
+  localparam int VSM_TR_BURST = 2;
+  localparam int VSM_TR_NONE = 3;
 
   import "DPI-C" function int unsigned vsm_seed(input string name);
   import "DPI-C" function int vsm_gen_frame(
@@ -41,6 +48,32 @@ package vsm_dpi_pkg;
     input real rms,
     input int lead_in,
     input int tail
+  );
+  import "DPI-C" function int vsm_gen_transients(
+    input int unsigned seed,
+    input int cls,
+    input int count,
+    input real rms,
+    input int lead_in
+  );
+  import "DPI-C" function int vsm_gen_frame_after(
+    input int unsigned seed,
+    input real snr_db,
+    input real cfo,
+    input real rms,
+    input int lead_in,
+    input int n_payload,
+    input int n_taps,
+    input int cls,
+    input int gap
+  );
+  import "DPI-C" function int vsm_gen_transient_info(
+    input  int  k,
+    output int  start,
+    output int  len,
+    output real level_db,
+    output real tau,
+    output real freq
   );
   import "DPI-C" function int vsm_gen_sample(input int k);
   import "DPI-C" function int vsm_gen_boundary();

@@ -1,6 +1,7 @@
 /* volley-sync reference model: dump one generated frame and the model's sliding
- * P and R of every sample, in one configuration from index 0 with t0 = 0, for the
- * NumPy cross-check. Usage: dump coarse|fine SEED_NAME [OUT_FILE] */
+ * P and R of every sample (R over WR = 128 samples coarse), in one configuration
+ * from index 0 with t0 = 0, for the NumPy cross-check.
+ * Usage: dump coarse|fine SEED_NAME [OUT_FILE] */
 #include <stdio.h>
 #include <string.h>
 
@@ -43,9 +44,9 @@ int main(int argc, char **argv)
     vsm_est_test_hold(1);
     vsm_est_arm(128);
     vsm_est_test_restart(0, fine);
-    fprintf(out, "# config %s lag %d win %d t0 0 samples %d seed %s boundary %d\n", argv[1],
-            fine ? VSM_FINE_LAG : VSM_SHORT_LEN, fine ? VSM_FINE_WIN : VSM_SHORT_LEN, len, argv[2],
-            vsm_gen_boundary());
+    fprintf(out, "# config %s lag %d win %d wr %d t0 0 samples %d seed %s boundary %d\n", argv[1],
+            fine ? VSM_FINE_LAG : VSM_SHORT_LEN, fine ? VSM_FINE_WIN : VSM_SHORT_LEN,
+            fine ? VSM_WR_FINE : VSM_WR_COARSE, len, argv[2], vsm_gen_boundary());
     fprintf(out, "# index i q p_re p_im r\n");
     for (k = 0; k < len; k++) {
         int w = vsm_gen_sample(k), n;

@@ -69,7 +69,8 @@ static int read_cases(const char *path)
             continue;
         if (strcmp(c->kind, "sums") != 0 && strcmp(c->kind, "cordic") != 0 &&
             strcmp(c->kind, "shortonly") != 0 && strcmp(c->kind, "clean") != 0 &&
-            strcmp(c->kind, "frame") != 0) {
+            strcmp(c->kind, "frame") != 0 && strcmp(c->kind, "transients") != 0 &&
+            strcmp(c->kind, "edge") != 0 && strcmp(c->kind, "edgeframe") != 0) {
             printf("check failed: unknown case kind '%s' in %s\n", c->kind, path);
             n_failed++;
             continue;
@@ -102,6 +103,8 @@ static void self_direct(int n, int t0, int fine, long long *p_re, long long *p_i
 {
     const int lag = fine ? VSM_FINE_LAG : VSM_SHORT_LEN;
     const int win = fine ? VSM_FINE_WIN : VSM_SHORT_LEN;
+    /* R spans L + W = 128 samples coarse, the window W fine */
+    const int wr = fine ? VSM_FINE_WIN : 2 * VSM_SHORT_LEN;
     long long a = 0, b = 0, e = 0;
     int k;
     for (k = (n - win + 1 > t0 ? n - win + 1 : t0); k <= n; k++) {
@@ -112,6 +115,9 @@ static void self_direct(int n, int t0, int fine, long long *p_re, long long *p_i
         }
         a += xi * yi + xq * yq;
         b += xq * yi - xi * yq;
+    }
+    for (k = (n - wr + 1 > t0 ? n - wr + 1 : t0); k <= n; k++) {
+        long long xi = self_i[k % SELF_HIST], xq = self_q[k % SELF_HIST];
         e += xi * xi + xq * xq;
     }
     *p_re = a;
@@ -178,12 +184,14 @@ static void check_sums_engine(const char *name)
 {
     vsm_rng_t rng;
     int k, mode = 0, mode_left = 0, t0 = 0, fine = 0, pend = 0, pend_t0 = 0, pend_fine = 0;
-    int next_idx = 0, n_restarts = 0, n_fine = 0, n_arms = 0, n_mismatch = 0;
+    int next_idx = 0, n_restarts = 0, n_fine = 0, n_arms = 0, n_mismatch = 0, n_cmp_bad = 0, n_cmp = 0;
+    int thresh;
     long long checks0 = vsm_est_check_count();
     vsm_rng_seed(&rng, vsm_seed(name));
     vsm_est_reset();
     vsm_est_test_hold(1);
-    vsm_est_arm((int)(vsm_rng_next(&rng) & 0xFF));
+    thresh = (int)(vsm_rng_next(&rng) & 0xFF);
+    vsm_est_arm(thresh);
     for (k = 0; k < SUMS_SAMPLES; k++) {
         int i, q, n;
         long long a_re, a_im, a_r, b_re, b_im, b_r, c_re, c_im, c_r;
@@ -194,7 +202,8 @@ static void check_sums_engine(const char *name)
         }
         if (dice % 40000 == 0) {
             /* a re-arm: index 0 again, the ring keeps the old capture */
-            vsm_est_arm((int)(vsm_rng_next(&rng) & 0xFF));
+            thresh = (int)(vsm_rng_next(&rng) & 0xFF);
+            vsm_est_arm(thresh);
             n_arms++;
             next_idx = 0;
             t0 = 0;
@@ -237,13 +246,32 @@ static void check_sums_engine(const char *name)
             n_mismatch++;
         if (vsm_est_fine_of(n) != fine)
             n_mismatch++;
+        /* the compare from the bench's sums: |P| against thK * R_scaled with the
+         * coarse halving in the shift, the energy floor, the hold-off over WR */
+        {
+            long long ps_re = fine ? c_re >> VSM_FINE_SHIFT : c_re, ps_im = fine ? c_im >> VSM_FINE_SHIFT : c_im;
+            long long rs = fine ? c_r >> VSM_FINE_SHIFT : c_r, mag, yres, m_mag, m_thr, m_rsc;
+            int ang, m_ang, m_cmp, cmp;
+            vsm_cordic_vec(ps_re, ps_im, &mag, &yres, &ang);
+            cmp = mag * (fine ? 1024 : 2048) > (long long)vsm_thk(thresh) * rs && rs >= 4096 &&
+                  n - t0 >= (fine ? 1024 : 128);
+            vsm_est_result(n, &m_mag, &m_ang, &m_thr, &m_rsc, &m_cmp);
+            if (m_mag != mag || m_ang != ang || m_rsc != rs || m_thr != (long long)vsm_thk(thresh) * rs ||
+                m_cmp != cmp)
+                n_cmp_bad++;
+            n_cmp += cmp;
+        }
     }
     vsm_est_test_hold(0);
     printf("sums (engine): %d samples, %d restarts, %d arms, %d fine frames, %lld model checks, "
-           "%d mismatches against the bench's direct sums\n",
-           SUMS_SAMPLES, n_restarts, n_arms, n_fine, vsm_est_check_count() - checks0, n_mismatch);
+           "%d mismatches against the bench's direct sums; compare true %d times, %d results differ "
+           "from the bench's compare\n",
+           SUMS_SAMPLES, n_restarts, n_arms, n_fine, vsm_est_check_count() - checks0, n_mismatch, n_cmp,
+           n_cmp_bad);
     if (n_mismatch)
         fail("%s: the model's sums differ from the bench's direct sums", name);
+    if (n_cmp_bad || n_cmp < 1000)
+        fail("%s: the model's compare differs from the bench's (or it never held)", name);
     if (n_restarts < 50 || n_arms < 2 || n_fine < SUMS_SAMPLES / 5)
         fail("%s: too few restarts, arms or fine frames to cover both configurations", name);
 }
@@ -465,7 +493,8 @@ static frame_res_t run_frame(const char *name, double snr, double cfo, int taps,
     }
     for (k = 0; k < VSM_HDR_LEN - 1; k++)
         chk ^= (unsigned char)vsm_est_byte(k);
-    if (vsm_est_byte(0) != VSM_FORMAT_ID || chk != vsm_est_byte(31) ||
+    if (VSM_HDR_LEN != 33 || vsm_est_byte(0) != 0x02 || chk != vsm_est_byte(32) ||
+        vsm_est_byte(31) != vsm_est_edge_count() || ((vsm_est_byte(1) >> 2) & 1) != (vsm_est_edge_count() > 0) ||
         (vsm_est_byte(2) | (vsm_est_byte(3) << 8)) != ncap ||
         (vsm_est_byte(4) | (vsm_est_byte(5) << 8)) != b - first ||
         (vsm_est_byte(6) | (vsm_est_byte(7) << 8)) != p - first)
@@ -587,10 +616,292 @@ static void check_no_frame(const char *short_name)
     }
 }
 
+/* ------------------------------------------------------------------ edge rejection */
+
+#define EDGE_MAX_LEN 16384
+
+static int32_t edge_stream[EDGE_MAX_LEN];
+
+/* Append the generator's current stream to edge_stream at *at. */
+static int append_stream(int len, int *at)
+{
+    int k;
+    if (*at + len > EDGE_MAX_LEN)
+        return 0;
+    for (k = 0; k < len; k++)
+        edge_stream[*at + k] = vsm_gen_sample(k);
+    *at += len;
+    return 1;
+}
+
+/* The short section alone, then a frame whose element C peaks after the fine
+ * window of that false coarse maximum (the window ends on the rising flank of the
+ * real fine peak: its maximum is the window's last sample), then a second frame
+ * (the edgeframe case: offset and taps of a frame the estimator captures alone).
+ * The first must give one edge rejection (DET_FALL with EDGE, no REJECT, back to
+ * SEARCH), the second a capture whose header carries the edge flag and count. */
+static void check_edge_rejection(const char *name, const self_case_t *second)
+{
+    char key[NAME_LEN + 8];
+    int at = 0, len, k, b_truth, n_edge_ev = 0, bad = 0, e_idx = -1, p;
+    unsigned char chk = 0;
+    len = vsm_gen_short_only(vsm_seed(name), 30.0, 0.4, RMS_LSB, 1000, 0);
+    append_stream(len, &at);
+    /* the false coarse maximum lies near 1000 + 200; the frame's short section
+     * about 600 samples after it puts the window end 1200 samples into the rise */
+    snprintf(key, sizeof key, "%s/a", name);
+    len = vsm_gen_frame(vsm_seed(key), 30.0, -1.3, RMS_LSB, 1800 - at, 1, 2);
+    append_stream(len, &at);
+    len = vsm_gen_frame(vsm_seed(second->name), 30.0, second->cfo, RMS_LSB, 600, 2,
+                        second->taps > 0 ? second->taps : 1);
+    b_truth = at + vsm_gen_boundary();
+    if (!append_stream(len, &at)) {
+        fail("%s: edge rejection stream too long", name);
+        return;
+    }
+    vsm_est_reset();
+    vsm_est_arm(THRESH);
+    for (k = 0; k < at; k++) {
+        int n = vsm_est_push(sx12(edge_stream[k]), sx12(edge_stream[k] >> 12));
+        unsigned int ev = (unsigned int)vsm_est_events(n);
+        if (ev & VSM_EV_EDGE) {
+            n_edge_ev++;
+            e_idx = n;
+            if (!(ev & VSM_EV_DET_FALL) || (ev & VSM_EV_REJECT) || vsm_est_state() != VSM_ST_SEARCH)
+                bad++;
+        }
+        if (vsm_est_state() == VSM_ST_FROZEN)
+            break;
+    }
+    p = vsm_est_peak();
+    printf("edge rejection: %d edge rejections (window end %d), capture boundary %d (truth %d), "
+           "header flags 0x%02x, edge count byte %d\n",
+           n_edge_ev, e_idx, vsm_est_boundary(), b_truth, vsm_est_byte(1), vsm_est_byte(31));
+    if (n_edge_ev != 1 || bad || vsm_est_edge_count() != 1) {
+        fail("%s: the fine maximum on the window's last sample was not one edge rejection", name);
+        return;
+    }
+    if (vsm_est_state() != VSM_ST_FROZEN || abs(vsm_est_boundary() - b_truth) > TIMING_TOL || p <= e_idx) {
+        fail("%s: no capture of the frame after the edge rejection", name);
+        return;
+    }
+    for (k = 0; k < VSM_HDR_LEN - 1; k++)
+        chk ^= (unsigned char)vsm_est_byte(k);
+    if (!((vsm_est_byte(1) >> 2) & 1) || vsm_est_byte(31) != 1 || vsm_est_byte(32) != chk)
+        fail("%s: header edge flag, edge count or check byte", name);
+}
+
+/* ------------------------------------------------------------------ transients */
+
+#define TR_COUNT 200
+#define TR_RMS 4.0 /* rms per component of the noise floor: no transient clips */
+#define TR_LEAD_IN 500
+#define TR_WAVE_LEN 1024
+
+static const char *const tr_class_name[4] = {"impulse", "ringing", "burst", "none"};
+
+/* The level a transient shows in the stream: its power over the noise floor,
+ * the floor's own power subtracted (peak power A^2, the ringing's from its
+ * decay). */
+static double measured_level(int cls, int start, int len, double tau, double sigma2)
+{
+    double e = 0.0, ref;
+    int k;
+    for (k = 0; k < len; k++) {
+        int w = vsm_gen_sample(start + k);
+        double xi = sx12(w), xq = sx12(w >> 12);
+        e += xi * xi + xq * xq;
+    }
+    e -= (double)len * sigma2;
+    ref = (double)len;
+    if (cls == VSM_TR_RINGING)
+        for (ref = 0.0, k = 0; k < len; k++)
+            ref += exp(-2.0 * k / tau);
+    return 10.0 * log10((e > 0.0 ? e : 1e-9) / (ref * sigma2));
+}
+
+/* A train of each class: the truth against the ranges of the specification,
+ * the spacing, the lengths, and the levels measured in the samples. */
+static void check_transient_train(const char *name, int cls)
+{
+    const double sigma2 = 2.0 * TR_RMS * TR_RMS;
+    static const double lvl_lo[3] = {20.0, 10.0, 10.0}, lvl_hi[3] = {50.0, 40.0, 40.0};
+    int len = vsm_gen_transients(vsm_seed(name), cls, TR_COUNT, TR_RMS, TR_LEAD_IN);
+    int k, start, tlen, prev = -1, bad = 0, n_short_tau = 0, len_min = 1 << 30, len_max = 0;
+    double level, tau, freq, d, sum_d = 0.0, worst_d = 0.0, tau_min = 1e9, tau_max = 0.0;
+    double f_min = 1.0, f_max = -1.0;
+    char what[160];
+    for (k = 0; k < TR_COUNT; k++) {
+        int c = vsm_gen_transient_info(k, &start, &tlen, &level, &tau, &freq);
+        if (c != cls) {
+            bad++;
+            continue;
+        }
+        if (k == 0 ? start != TR_LEAD_IN
+                   : abs(start - prev - VSM_TRAIN_PERIOD) > VSM_TRAIN_JITTER)
+            bad++;
+        prev = start;
+        if (start + tlen > len || level < lvl_lo[cls] || level > lvl_hi[cls])
+            bad++;
+        switch (cls) {
+        case VSM_TR_IMPULSE:
+            if (tlen < 1 || tlen > 8 || tau != 0.0 || freq != 0.0)
+                bad++;
+            break;
+        case VSM_TR_RINGING:
+            if (tau < 4.0 || tau > 256.0 || fabs(freq) > 0.4 ||
+                tlen != (int)ceil(tau * log(pow(10.0, level / 20.0))))
+                bad++;
+            n_short_tau += tau <= 32.0;
+            break;
+        default:
+            if (tlen < 16 || tlen > 1000 || tau != 0.0 || freq != 0.0)
+                bad++;
+            break;
+        }
+        len_min = tlen < len_min ? tlen : len_min;
+        len_max = tlen > len_max ? tlen : len_max;
+        tau_min = tau < tau_min ? tau : tau_min;
+        tau_max = tau > tau_max ? tau : tau_max;
+        f_min = freq < f_min ? freq : f_min;
+        f_max = freq > f_max ? freq : f_max;
+        d = measured_level(cls, start, tlen, tau, sigma2) - level;
+        sum_d += d;
+        if (fabs(d) > fabs(worst_d))
+            worst_d = d;
+    }
+    if (vsm_gen_transient_info(TR_COUNT, &start, &tlen, &level, &tau, &freq) != -1)
+        bad++;
+    if (vsm_gen_boundary() != -1 || len != vsm_gen_transients(vsm_seed(name), VSM_TR_NONE, TR_COUNT, TR_RMS,
+                                                               TR_LEAD_IN) ||
+        vsm_gen_transient_info(0, &start, &tlen, &level, &tau, &freq) != -1)
+        bad++;
+    printf("transients %s: %d in %d samples, len %d .. %d, tau %.1f .. %.1f, f %+.3f .. %+.3f; "
+           "measured level minus stated: mean %+.3f dB, worst %+.3f dB; %d out of range\n",
+           tr_class_name[cls], TR_COUNT, len, len_min, len_max, cls == VSM_TR_RINGING ? tau_min : 0.0,
+           tau_max, f_min, f_max, sum_d / TR_COUNT, worst_d, bad);
+    snprintf(what, sizeof what, "%s: %s train", name, tr_class_name[cls]);
+    if (bad)
+        fail("%s: truth outside the specification's ranges, spacing or length", what);
+    /* a level off by the per-component/complex factor (3 dB) fails the mean; one
+     * transient's measurement is noisy (a 16-sample burst at 10 dB) */
+    if (fabs(sum_d / TR_COUNT) > 0.3 || fabs(worst_d) > (cls == VSM_TR_BURST ? 4.0 : 3.0))
+        fail("%s: levels in the samples differ from the stated ones", what);
+    if (cls == VSM_TR_RINGING && (n_short_tau < TR_COUNT / 4 || n_short_tau > 3 * TR_COUNT / 4))
+        fail("%s: tau is not log-uniform over 4 .. 256", what);
+}
+
+/* One transient before a frame: its last sample gap samples before the short
+ * section, its level over the frame's noise floor, the lead-in lengthened. */
+static void check_frame_after(const char *name)
+{
+    const double snr_db = 30.0, rms = RMS_LSB;
+    const double sigma2 = 2.0 * rms * rms / pow(10.0, snr_db / 10.0);
+    int cls, bad = 0, start, tlen, len, len0, k;
+    double level, tau, freq, d, worst = 0.0;
+    for (cls = 0; cls < 3; cls++) {
+        static const int gaps[2] = {64, 2000};
+        int g;
+        for (g = 0; g < 2; g++) {
+            int lead_in = 100 + 700 * g;
+            len = vsm_gen_frame_after(vsm_seed(name) + (unsigned)cls, snr_db, 1.1, rms, lead_in, 1, 2, cls,
+                                      gaps[g]);
+            if (vsm_gen_transient_info(0, &start, &tlen, &level, &tau, &freq) != cls ||
+                vsm_gen_transient_info(1, &start, &tlen, &level, &tau, &freq) != -1) {
+                bad++;
+                continue;
+            }
+            vsm_gen_transient_info(0, &start, &tlen, &level, &tau, &freq);
+            /* the short section starts at B - 1792 */
+            if (start + tlen - 1 != vsm_gen_boundary() - 1792 - gaps[g] || start < 0 ||
+                (vsm_gen_boundary() - 1792 > lead_in && start != 0) ||
+                (vsm_gen_boundary() - 1792 < lead_in))
+                bad++;
+            if (len != vsm_gen_boundary() + 640 + 2048)
+                bad++;
+            d = measured_level(cls, start, tlen, tau, sigma2) - level;
+            if (fabs(d) > fabs(worst))
+                worst = d;
+        }
+    }
+    /* class 3: no transient, the plain frame of the same seed */
+    len = vsm_gen_frame_after(vsm_seed(name), snr_db, 1.1, rms, 300, 1, 2, VSM_TR_NONE, 64);
+    {
+        static int32_t saved[8192];
+        int n = len < 8192 ? len : 8192;
+        for (k = 0; k < n; k++)
+            saved[k] = vsm_gen_sample(k);
+        len0 = vsm_gen_frame(vsm_seed(name), snr_db, 1.1, rms, 300, 1, 2);
+        for (k = 0; k < n; k++)
+            if (saved[k] != vsm_gen_sample(k))
+                break;
+        if (len0 != len || k < n || vsm_gen_transient_info(0, &start, &tlen, &level, &tau, &freq) != -1)
+            bad++;
+    }
+    printf("frame after a transient: 6 frames, gaps 64 and 2000; worst level error %+.3f dB over the "
+           "frame's noise floor; %d wrong\n",
+           worst, bad);
+    if (bad || fabs(worst) > 4.0)
+        fail("%s: frame after a transient", name);
+}
+
+/* The coarse metric 2|P|/R of a clean ringing a^k e^(j w k), a = e^(-1/tau), in
+ * double precision on the generator's own waveform: 1/cosh(64/tau) wherever the
+ * 128 samples of R lie inside the ringing, never more anywhere. */
+static void check_ringing_ratio(void)
+{
+    static const double taus[] = {4.0, 8.0, 16.0, 32.0, 48.0, 64.0, 128.0, 256.0};
+    static double re[TR_WAVE_LEN + 256], im[TR_WAVE_LEN + 256];
+    const int n_tau = (int)(sizeof taus / sizeof taus[0]);
+    const int lead = 128, total = TR_WAVE_LEN + 256;
+    int t, n, k;
+    for (t = 0; t < n_tau; t++) {
+        const double expect = 1.0 / cosh(64.0 / taus[t]);
+        double worst_in = 0.0, peak = 0.0, mid = -1.0;
+        for (k = 0; k < total; k++)
+            re[k] = im[k] = 0.0;
+        vsm_gen_test_wave(VSM_TR_RINGING, 40.0, taus[t], 0.137, 0.7, TR_WAVE_LEN, 0, re + lead, im + lead,
+                          TR_WAVE_LEN);
+        for (n = 2 * VSM_SHORT_LEN - 1; n < total; n++) {
+            double p_re = 0.0, p_im = 0.0, r = 0.0, m;
+            for (k = n - VSM_SHORT_LEN + 1; k <= n; k++) {
+                p_re += re[k] * re[k - VSM_SHORT_LEN] + im[k] * im[k - VSM_SHORT_LEN];
+                p_im += im[k] * re[k - VSM_SHORT_LEN] - re[k] * im[k - VSM_SHORT_LEN];
+            }
+            for (k = n - 2 * VSM_SHORT_LEN + 1; k <= n; k++)
+                r += re[k] * re[k] + im[k] * im[k];
+            if (r <= 0.0)
+                continue;
+            m = 2.0 * hypot(p_re, p_im) / r;
+            if (m > peak)
+                peak = m;
+            if (n == lead + TR_WAVE_LEN / 2)
+                mid = m;
+            if (n - 2 * VSM_SHORT_LEN + 1 >= lead && n < lead + TR_WAVE_LEN &&
+                fabs(m - expect) > worst_in)
+                worst_in = fabs(m - expect);
+        }
+        printf("ringing tau %5.1f: coarse 2|P|/R %.6g inside (1/cosh(64/tau) = %.6g, worst deviation "
+               "%.1e), peak anywhere %.6g\n",
+               taus[t], mid, expect, worst_in, peak);
+        if (worst_in > 1e-9 * (1.0 + expect) || peak > expect * (1.0 + 1e-9))
+            fail("%s", "the coarse ratio of a clean ringing is not 1/cosh(64/tau)");
+    }
+}
+
+static void check_transients(const char *name)
+{
+    int cls;
+    for (cls = 0; cls < 3; cls++)
+        check_transient_train(name, cls);
+    check_frame_after(name);
+    check_ringing_ratio();
+}
+
 int main(int argc, char **argv)
 {
     const char *path = argc > 1 ? argv[1] : CASES_DEFAULT;
-    const self_case_t *sums, *sums_free, *cordic, *short_only;
+    const self_case_t *sums, *sums_free, *cordic, *short_only, *transients, *edge, *edge_frame;
     long long checks;
     if (!read_cases(path)) {
         printf("TEST FAILED: cannot read the case list %s\n", path);
@@ -600,14 +911,21 @@ int main(int argc, char **argv)
     sums_free = case_of_kind("sums", 1);
     cordic = case_of_kind("cordic", 0);
     short_only = case_of_kind("shortonly", 0);
-    if (!sums || !sums_free || !cordic || !short_only) {
-        printf("TEST FAILED: the case list lacks two sums names, a cordic or a shortonly name\n");
+    transients = case_of_kind("transients", 0);
+    edge = case_of_kind("edge", 0);
+    edge_frame = case_of_kind("edgeframe", 0);
+    if (!sums || !sums_free || !cordic || !short_only || !transients || !edge || !edge_frame ||
+        !edge_frame->has_cfo) {
+        printf("TEST FAILED: the case list lacks two sums names, a cordic, a shortonly, a transients, "
+               "an edge or an edgeframe case\n");
         return 1;
     }
     check_cordic(cordic->name);
     check_sums_engine(sums->name);
     check_sums_free(sums_free->name);
     check_no_frame(short_only->name);
+    check_transients(transients->name);
+    check_edge_rejection(edge->name, edge_frame);
     check_frames();
     checks = vsm_est_check_count();
     printf("model: %lld sliding-against-direct checks in all\n", checks);

@@ -20,6 +20,7 @@ extern "C" {
 #define VSM_EV_RAN      (1u << 7)
 #define VSM_EV_RESTART  (1u << 8)
 #define VSM_EV_CLIP     (1u << 9)
+#define VSM_EV_EDGE     (1u << 10) /* an edge rejection was counted on this result */
 
 /* Seeds and generator */
 unsigned int vsm_seed(const char *name);
@@ -30,6 +31,15 @@ int vsm_gen_tone(double cfo_spacings, double rms, int n);
 /* the short section alone, then noise: coarse triggers, the fine check must fail */
 int vsm_gen_short_only(unsigned int seed, double snr_db, double cfo_spacings, double rms, int lead_in,
                        int tail);
+/* mains switching transients: a train of count transients of class cls (0 impulse,
+ * 1 ringing, 2 burst, 3 none: plain noise of the same length) on noise of rms per
+ * component; a frame after one transient whose last sample lies gap samples before
+ * the short section, its level over the frame's noise floor */
+int vsm_gen_transients(unsigned int seed, int cls, int count, double rms, int lead_in);
+int vsm_gen_frame_after(unsigned int seed, double snr_db, double cfo_spacings, double rms, int lead_in,
+                        int n_payload, int n_taps, int cls, int gap);
+/* truth of transient k of the stream; returns its class, -1 if there is none */
+int vsm_gen_transient_info(int k, int *start, int *len, double *level_db, double *tau, double *freq);
 int vsm_gen_sample(int k); /* {Q[11:0], I[11:0]} in bits 23..0 */
 int vsm_gen_boundary(void);
 double vsm_gen_cfo(void);

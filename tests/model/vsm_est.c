@@ -54,7 +54,7 @@ typedef struct {
     int64_t fmag, xf, yf;
     int b, edge, thr_ang, cfo, f_idx, have_est;
     int sym_idx;
-    int n_timeout, n_reject;
+    int n_timeout, n_reject, n_edge;
     int clip, overrun;
     int hdr_clip, hdr_overrun;
     int ran_count;
@@ -123,6 +123,7 @@ static void clear_capture(void)
     est.sym_idx = -1;
     est.n_timeout = 0;
     est.n_reject = 0;
+    est.n_edge = 0;
     est.clip = 0;
     est.overrun = 0;
     est.hdr_clip = 0;
@@ -231,14 +232,17 @@ static void decide_restart(int n, int fine)
     est.discard_until = n + VSM_RESTART_AHEAD - 1;
 }
 
-/* The sliding update of frame n, in the order of the slot table. */
+/* The sliding update of frame n, in the order of the slot table. R's leaving
+ * operand E = x[n-WR] is C in the coarse configuration (WR = L + W) and B in the
+ * fine one (WR = W); it is read by neither configuration on its own. */
 static void slide(int n, uint32_t s_word, int load, int *ran_leave)
 {
     const int lag = est.fine ? VSM_FINE_LAG : VSM_SHORT_LEN;
     const int win = est.fine ? VSM_FINE_WIN : VSM_SHORT_LEN;
     const int leave = (n - win >= est.t0);
+    const int leave_r = (n - (est.fine ? VSM_WR_FINE : VSM_WR_COARSE) >= est.t0);
     int64_t si = word_i(s_word), sq = word_q(s_word);
-    int64_t ai = 0, aq = 0, bi = 0, bq = 0, ci = 0, cq = 0;
+    int64_t ai = 0, aq = 0, bi = 0, bq = 0, ci = 0, cq = 0, ei, eq;
     /* ring reads A, B, C (slots 1..3) before the write of S (slot 4); a lagged
      * operand older than the arm point is masked at operand selection */
     if (n - lag >= 0) {
@@ -257,6 +261,8 @@ static void slide(int n, uint32_t s_word, int load, int *ran_leave)
         cq = word_q(w);
     }
     est.ring[n & RING_MASK] = s_word;
+    ei = est.fine ? bi : ci;
+    eq = est.fine ? bq : cq;
     /* entering terms */
     est.acc_r = acc_wrap((load ? 0 : est.acc_r) + si * si);
     est.acc_r = acc_wrap(est.acc_r + sq * sq);
@@ -265,9 +271,11 @@ static void slide(int n, uint32_t s_word, int load, int *ran_leave)
     est.acc_im = acc_wrap((load ? 0 : est.acc_im) + sq * ai);
     est.acc_im = acc_wrap(est.acc_im - si * aq);
     /* leaving terms, only if their entering term was added */
+    if (leave_r) {
+        est.acc_r = acc_wrap(est.acc_r - ei * ei);
+        est.acc_r = acc_wrap(est.acc_r - eq * eq);
+    }
     if (leave) {
-        est.acc_r = acc_wrap(est.acc_r - bi * bi);
-        est.acc_r = acc_wrap(est.acc_r - bq * bq);
         est.acc_re = acc_wrap(est.acc_re - bi * ci);
         est.acc_re = acc_wrap(est.acc_re - bq * cq);
         est.acc_im = acc_wrap(est.acc_im - bq * ci);
@@ -276,12 +284,14 @@ static void slide(int n, uint32_t s_word, int load, int *ran_leave)
     *ran_leave = leave;
 }
 
-/* The direct sums over k = max(t0, n-W+1) .. n from the accepted samples. */
+/* The direct sums from the accepted samples: P over k = max(t0, n-W+1) .. n,
+ * R over k = max(t0, n-WR+1) .. n. */
 static void direct(int n, int64_t *p_re, int64_t *p_im, int64_t *r)
 {
     const int lag = est.fine ? VSM_FINE_LAG : VSM_SHORT_LEN;
     const int win = est.fine ? VSM_FINE_WIN : VSM_SHORT_LEN;
-    int k = n - win + 1;
+    const int wr = est.fine ? VSM_WR_FINE : VSM_WR_COARSE;
+    int k = n - wr + 1;
     int64_t sre = 0, sim = 0, sr = 0;
     if (k < est.t0)
         k = est.t0;
@@ -289,13 +299,15 @@ static void direct(int n, int64_t *p_re, int64_t *p_im, int64_t *r)
         int64_t a_i = est.hist_i[k & HIST_MASK];
         int64_t a_q = est.hist_q[k & HIST_MASK];
         int64_t b_i = 0, b_q = 0;
+        sr += a_i * a_i + a_q * a_q;
+        if (k < n - win + 1)
+            continue;
         if (k - lag >= 0) {
             b_i = est.hist_i[(k - lag) & HIST_MASK];
             b_q = est.hist_q[(k - lag) & HIST_MASK];
         }
         sre += a_i * b_i + a_q * b_q;
         sim += a_q * b_i - a_i * b_q;
-        sr += a_i * a_i + a_q * a_q;
     }
     *p_re = sre;
     *p_im = sim;
@@ -339,6 +351,7 @@ static void build_header(void)
     for (k = 0; k < VSM_HDR_LEN; k++)
         h[k] = 0;
     h[0] = VSM_FORMAT_ID;
+    /* bit 2: an edge rejection since arm (a sticky flag; format 0x02) */
     h[1] = (unsigned char)((est.hdr_clip ? 1 : 0) | (est.hdr_overrun ? 2 : 0) | (est.edge ? 4 : 0) |
                            (est.n_cap < VSM_DEPTH ? 8 : 0));
     put16(h, 2, est.n_cap);
@@ -356,9 +369,10 @@ static void build_header(void)
     put32(h, 25, vsm_wrapu(est.fmag, 32));
     h[29] = (unsigned char)est.n_timeout;
     h[30] = (unsigned char)est.n_reject;
+    h[31] = (unsigned char)est.n_edge;
     for (k = 0; k < VSM_HDR_LEN - 1; k++)
         chk ^= h[k];
-    h[31] = chk;
+    h[VSM_HDR_LEN - 1] = chk;
 }
 
 /* The offset estimate at the decision on E (specification, "Bit-true
@@ -429,10 +443,18 @@ static void detect(int n, est_rec_t *r, int64_t ps_re, int64_t ps_im)
             est.fr = r->rsc;
         }
         if (n == est.e_idx) {
-            /* The fine maximum must pass the ratio and carry the short section's energy. */
-            if (est.fcmp && est.fr >= est.cr) {
+            /* A maximum on an edge of the window is the flank of a peak outside it;
+             * inside, the fine maximum must pass the ratio and carry the short
+             * section's energy. */
+            if (est.nf == est.ws || est.nf == est.e_idx) {
+                r->events |= VSM_EV_DET_FALL | VSM_EV_EDGE;
+                if (est.n_edge < CNT_MAX)
+                    est.n_edge++;
+                est.edge = 1;
+                decide_restart(n, 0);
+                est.state = VSM_ST_SEARCH;
+            } else if (est.fcmp && est.fr >= (est.cr >> 1)) {
                 est.b = est.nf + 1;
-                est.edge = (est.nf == est.ws || est.nf == est.e_idx);
                 est.sym_idx = est.b + VSM_SYM_PERIOD;
                 est.state = VSM_ST_ESTIMATE;
                 estimate();
@@ -543,9 +565,10 @@ int vsm_est_push(int i, int q)
         r->ang = ang;
         r->thr = thr;
         r->rsc = rsc;
-        /* The compare is held off until the window has filled since the last restart. */
-        r->cmp = (vsm_shl(mag, 10) > thr) && (rsc >= VSM_R_MIN) &&
-                 (n - est.t0 >= (est.fine ? VSM_FINE_WIN : VSM_SHORT_LEN));
+        /* The compare is held off until the energy window has filled since the last
+         * restart; the coarse shift holds the halving of K|P| > thK * R / 2. */
+        r->cmp = (vsm_shl(mag, est.fine ? VSM_CMP_SHIFT_F : VSM_CMP_SHIFT_C) > thr) &&
+                 (rsc >= VSM_R_MIN) && (n - est.t0 >= (est.fine ? VSM_WR_FINE : VSM_WR_COARSE));
         if (!est.hold && n > est.discard_until &&
             (est.state == VSM_ST_SEARCH || est.state == VSM_ST_MAXSEARCH || est.state == VSM_ST_FINE)) {
             r->read = 1;
@@ -681,4 +704,9 @@ int vsm_est_counts(int *n_timeout, int *n_reject)
     *n_timeout = est.n_timeout;
     *n_reject = est.n_reject;
     return est.have_est;
+}
+
+int vsm_est_edge_count(void)
+{
+    return est.n_edge;
 }

@@ -1,6 +1,7 @@
 /* volley-sync reference model: frame and channel generator (specification,
- * "Reference model", Generator). Our own pseudorandom preamble: four short
- * symbols, element C (three copies), payload symbols with a cyclic prefix. */
+ * "Reference model", Generator and Mains switching transients). Our own
+ * pseudorandom preamble: four short symbols, element C (three copies), payload
+ * symbols with a cyclic prefix; impulses, ringing and bursts on the noise floor. */
 #include <math.h>
 #include <stdlib.h>
 
@@ -29,6 +30,34 @@ static int gen_len;
 static int gen_cap;
 static int gen_truth_boundary = -1;
 static double gen_truth_cfo;
+
+/* The truth of the transients of the current stream. */
+typedef struct {
+    int cls, start, len;
+    double level_db, tau, freq, phi;
+} gen_tr_t;
+
+static gen_tr_t *gen_tr;
+static int gen_tr_n;
+static int gen_tr_cap;
+
+static void tr_clear(void)
+{
+    gen_tr_n = 0;
+}
+
+static gen_tr_t *tr_add(void)
+{
+    if (gen_tr_n >= gen_tr_cap) {
+        int cap = gen_tr_cap ? 2 * gen_tr_cap : 64;
+        gen_tr_t *p = (gen_tr_t *)realloc(gen_tr, sizeof(gen_tr_t) * (size_t)cap);
+        if (!p)
+            return 0;
+        gen_tr = p;
+        gen_tr_cap = cap;
+    }
+    return &gen_tr[gen_tr_n++];
+}
 
 static void gen_alloc(int n)
 {
@@ -149,10 +178,11 @@ static int32_t quantize(double v)
 }
 
 /* Channel and front end: multipath h on the clean signal, the carrier offset
- * exp(j 2 pi f k), complex AWGN of the given rms per component over the whole
- * stream, rounding and clipping. The signal amplitude is sqrt(2) * rms. */
+ * exp(j 2 pi f k), then the transients (extra, in LSB, if any), complex AWGN of
+ * the given rms per component over the whole stream, rounding and clipping. The
+ * signal amplitude is sqrt(2) * rms. */
 static void channel_out(vsm_rng_t *rng, const cbuf_t *sig, const double *h_re, const double *h_im,
-                        double cfo_spacings, double rms, double noise_rms)
+                        double cfo_spacings, double rms, double noise_rms, const cbuf_t *extra)
 {
     const double f = cfo_spacings / GEN_LONG_N;
     const double amp = rms * gen_sqrt2;
@@ -178,6 +208,10 @@ static void channel_out(vsm_rng_t *rng, const cbuf_t *sig, const double *h_re, c
             double zi = yr * s + yi * c;
             double nr = noise_rms * vsm_rng_gauss(rng);
             double ni = noise_rms * vsm_rng_gauss(rng);
+            if (extra) {
+                zr += extra->re[k];
+                zi += extra->im[k];
+            }
             gen_i[k] = quantize(zr + nr);
             gen_q[k] = quantize(zi + ni);
         }
@@ -189,10 +223,11 @@ static double noise_rms_of(double rms, double snr_db)
     return rms / sqrt(pow(10.0, snr_db / 10.0));
 }
 
-int vsm_gen_frame(unsigned int seed, double snr_db, double cfo_spacings, double rms, int lead_in,
-                  int n_payload, int n_taps)
+/* A frame from an already seeded generator, with the transients in extra
+ * (NULL: none) added before the noise. */
+static int gen_frame_core(vsm_rng_t *rng, double snr_db, double cfo_spacings, double rms, int lead_in,
+                          int n_payload, int n_taps, const cbuf_t *extra)
 {
-    vsm_rng_t rng;
     cbuf_t sig;
     double h_re[GEN_MAX_DELAY + 1], h_im[GEN_MAX_DELAY + 1];
     double sym_re[GEN_LONG_N], sym_im[GEN_LONG_N];
@@ -207,23 +242,22 @@ int vsm_gen_frame(unsigned int seed, double snr_db, double cfo_spacings, double 
         n_taps = GEN_MAX_TAPS;
     total = lead_in + GEN_N_SHORT * GEN_SHORT_N + GEN_N_C * GEN_LONG_N +
             n_payload * (GEN_LONG_N + VSM_CP_LEN) + GEN_TAIL;
-    vsm_rng_seed(&rng, (uint64_t)seed);
     cbuf_init(&sig, total);
     pos = lead_in;
-    ofdm_symbol(&rng, GEN_SHORT_N, GEN_SHORT_BAND, sym_re, sym_im);
+    ofdm_symbol(rng, GEN_SHORT_N, GEN_SHORT_BAND, sym_re, sym_im);
     for (c = 0; c < GEN_N_SHORT; c++)
         for (k = 0; k < GEN_SHORT_N; k++, pos++) {
             sig.re[pos] = sym_re[k];
             sig.im[pos] = sym_im[k];
         }
-    ofdm_symbol(&rng, GEN_LONG_N, GEN_LONG_BAND, sym_re, sym_im);
+    ofdm_symbol(rng, GEN_LONG_N, GEN_LONG_BAND, sym_re, sym_im);
     for (c = 0; c < GEN_N_C; c++)
         for (k = 0; k < GEN_LONG_N; k++, pos++) {
             sig.re[pos] = sym_re[k];
             sig.im[pos] = sym_im[k];
         }
     for (m = 0; m < n_payload; m++) {
-        ofdm_symbol(&rng, GEN_LONG_N, GEN_LONG_BAND, sym_re, sym_im);
+        ofdm_symbol(rng, GEN_LONG_N, GEN_LONG_BAND, sym_re, sym_im);
         for (k = GEN_LONG_N - VSM_CP_LEN; k < GEN_LONG_N; k++, pos++) {
             sig.re[pos] = sym_re[k];
             sig.im[pos] = sym_im[k];
@@ -233,18 +267,237 @@ int vsm_gen_frame(unsigned int seed, double snr_db, double cfo_spacings, double 
             sig.im[pos] = sym_im[k];
         }
     }
-    make_taps(&rng, n_taps, h_re, h_im);
-    channel_out(&rng, &sig, h_re, h_im, cfo_spacings, rms, noise_rms_of(rms, snr_db));
+    make_taps(rng, n_taps, h_re, h_im);
+    channel_out(rng, &sig, h_re, h_im, cfo_spacings, rms, noise_rms_of(rms, snr_db),
+                extra && extra->n == total ? extra : 0);
     cbuf_free(&sig);
     gen_truth_boundary = lead_in + GEN_N_SHORT * GEN_SHORT_N + GEN_N_C * GEN_LONG_N;
     gen_truth_cfo = cfo_spacings;
     return gen_len;
 }
 
+static int frame_length(int lead_in, int n_payload)
+{
+    return lead_in + GEN_N_SHORT * GEN_SHORT_N + GEN_N_C * GEN_LONG_N +
+           n_payload * (GEN_LONG_N + VSM_CP_LEN) + GEN_TAIL;
+}
+
+int vsm_gen_frame(unsigned int seed, double snr_db, double cfo_spacings, double rms, int lead_in,
+                  int n_payload, int n_taps)
+{
+    vsm_rng_t rng;
+    tr_clear();
+    vsm_rng_seed(&rng, (uint64_t)seed);
+    return gen_frame_core(&rng, snr_db, cfo_spacings, rms, lead_in, n_payload, n_taps, 0);
+}
+
+/* ------------------------------------------------------------ transients */
+
+/* The class parameters and the phase of one transient, drawn in the order level,
+ * length or tau, f, phase; the length of a ringing follows from tau and level. */
+static void tr_draw(vsm_rng_t *rng, int cls, gen_tr_t *t)
+{
+    double u;
+    t->cls = cls;
+    t->tau = 0.0;
+    t->freq = 0.0;
+    t->phi = 0.0;
+    switch (cls) {
+    case VSM_TR_IMPULSE:
+        t->level_db = 20.0 + 30.0 * vsm_rng_uniform(rng);
+        t->len = 1 + (int)(vsm_rng_next(rng) % 8);
+        t->phi = 2.0 * gen_pi * vsm_rng_uniform(rng);
+        break;
+    case VSM_TR_RINGING:
+        t->level_db = 10.0 + 30.0 * vsm_rng_uniform(rng);
+        u = vsm_rng_uniform(rng);
+        t->tau = 4.0 * exp(u * log(256.0 / 4.0));
+        t->freq = -0.4 + 0.8 * vsm_rng_uniform(rng);
+        t->phi = 2.0 * gen_pi * vsm_rng_uniform(rng);
+        /* where the envelope A e^(-k/tau) meets the noise floor sigma */
+        t->len = (int)ceil(t->tau * log(pow(10.0, t->level_db / 20.0)));
+        break;
+    case VSM_TR_BURST:
+        t->level_db = 10.0 + 30.0 * vsm_rng_uniform(rng);
+        u = vsm_rng_uniform(rng);
+        t->len = (int)floor(16.0 * exp(u * log(1000.0 / 16.0)) + 0.5);
+        break;
+    default:
+        t->level_db = 0.0;
+        t->len = 0;
+        break;
+    }
+}
+
+int vsm_gen_test_wave(int cls, double level_db, double tau, double freq, double phi, int len,
+                      vsm_rng_t *rng, double *re, double *im, int n)
+{
+    const double amp = pow(10.0, level_db / 20.0);
+    int k;
+    if (len > n)
+        len = n;
+    for (k = 0; k < len; k++) {
+        switch (cls) {
+        case VSM_TR_IMPULSE:
+            re[k] = amp * cos(phi);
+            im[k] = amp * sin(phi);
+            break;
+        case VSM_TR_RINGING: {
+            double env = amp * exp(-(double)k / tau);
+            double ph = 2.0 * gen_pi * freq * (double)k + phi;
+            re[k] = env * cos(ph);
+            im[k] = env * sin(ph);
+            break;
+        }
+        case VSM_TR_BURST:
+            re[k] = amp * gen_sqrt1_2 * vsm_rng_gauss(rng);
+            im[k] = amp * gen_sqrt1_2 * vsm_rng_gauss(rng);
+            break;
+        default:
+            re[k] = 0.0;
+            im[k] = 0.0;
+            break;
+        }
+    }
+    return len < 0 ? 0 : len;
+}
+
+/* Add transient t (its waveform noise drawn now) to buf, scaled to the noise
+ * floor sigma. */
+static void tr_place(vsm_rng_t *rng, const gen_tr_t *t, double sigma, cbuf_t *buf)
+{
+    double *re, *im;
+    int k, len;
+    if (t->len <= 0 || t->start < 0)
+        return;
+    re = (double *)malloc(sizeof(double) * (size_t)t->len);
+    im = (double *)malloc(sizeof(double) * (size_t)t->len);
+    if (!re || !im) {
+        free(re);
+        free(im);
+        return;
+    }
+    len = vsm_gen_test_wave(t->cls, t->level_db, t->tau, t->freq, t->phi, t->len, rng, re, im, t->len);
+    for (k = 0; k < len && t->start + k < buf->n; k++) {
+        buf->re[t->start + k] += sigma * re[k];
+        buf->im[t->start + k] += sigma * im[k];
+    }
+    free(re);
+    free(im);
+}
+
+int vsm_gen_transients(unsigned int seed, int cls, int count, double rms, int lead_in)
+{
+    vsm_rng_t rng;
+    cbuf_t sig;
+    int *start;
+    int k, total;
+    const double sigma = rms * gen_sqrt2;
+    tr_clear();
+    if (cls < VSM_TR_IMPULSE || cls > VSM_TR_NONE || rms < 0.0) {
+        gen_alloc(0);
+        gen_truth_boundary = -1;
+        gen_truth_cfo = 0.0;
+        return 0;
+    }
+    if (count < 0)
+        count = 0;
+    if (lead_in < 0)
+        lead_in = 0;
+    vsm_rng_seed(&rng, (uint64_t)seed);
+    /* the spacings first, so that every class (and plain noise) of one seed and
+     * count has the same length */
+    start = (int *)malloc(sizeof(int) * (size_t)(count > 0 ? count : 1));
+    if (!start) {
+        gen_alloc(0);
+        return 0;
+    }
+    for (k = 0; k < count; k++)
+        start[k] = k == 0 ? lead_in
+                          : start[k - 1] + VSM_TRAIN_PERIOD +
+                                (int)(vsm_rng_next(&rng) % (2 * VSM_TRAIN_JITTER + 1)) - VSM_TRAIN_JITTER;
+    total = (count > 0 ? start[count - 1] + VSM_TRAIN_PERIOD : lead_in) + GEN_TAIL;
+    cbuf_init(&sig, total);
+    if (cls != VSM_TR_NONE)
+        for (k = 0; k < count; k++) {
+            gen_tr_t *t = tr_add();
+            gen_tr_t tmp;
+            if (!t)
+                t = &tmp;
+            tr_draw(&rng, cls, t);
+            t->start = start[k];
+            tr_place(&rng, t, sigma, &sig);
+        }
+    gen_alloc(total);
+    for (k = 0; k < gen_len; k++) {
+        double nr = rms * vsm_rng_gauss(&rng);
+        double ni = rms * vsm_rng_gauss(&rng);
+        gen_i[k] = quantize(sig.re[k] + nr);
+        gen_q[k] = quantize(sig.im[k] + ni);
+    }
+    cbuf_free(&sig);
+    free(start);
+    gen_truth_boundary = -1;
+    gen_truth_cfo = 0.0;
+    return gen_len;
+}
+
+int vsm_gen_frame_after(unsigned int seed, double snr_db, double cfo_spacings, double rms, int lead_in,
+                        int n_payload, int n_taps, int cls, int gap)
+{
+    vsm_rng_t rng;
+    cbuf_t extra;
+    gen_tr_t t;
+    int len;
+    tr_clear();
+    if (lead_in < 0)
+        lead_in = 0;
+    if (n_payload < 0)
+        n_payload = 0;
+    if (gap < 0)
+        gap = 0;
+    vsm_rng_seed(&rng, (uint64_t)seed);
+    if (cls < VSM_TR_IMPULSE || cls >= VSM_TR_NONE)
+        return gen_frame_core(&rng, snr_db, cfo_spacings, rms, lead_in, n_payload, n_taps, 0);
+    tr_draw(&rng, cls, &t);
+    /* the transient's last sample lies gap samples before the short section at
+     * index lead_in: lengthen the lead-in until it fits from index 0 */
+    if (lead_in < gap + t.len - 1)
+        lead_in = gap + t.len - 1;
+    t.start = lead_in - gap - t.len + 1;
+    cbuf_init(&extra, frame_length(lead_in, n_payload));
+    tr_place(&rng, &t, noise_rms_of(rms, snr_db) * gen_sqrt2, &extra);
+    len = gen_frame_core(&rng, snr_db, cfo_spacings, rms, lead_in, n_payload, n_taps, &extra);
+    cbuf_free(&extra);
+    {
+        gen_tr_t *slot = tr_add();
+        if (slot)
+            *slot = t;
+    }
+    return len;
+}
+
+int vsm_gen_transient_info(int k, int *start, int *len, double *level_db, double *tau, double *freq)
+{
+    const gen_tr_t *t = (k >= 0 && k < gen_tr_n) ? &gen_tr[k] : 0;
+    if (start)
+        *start = t ? t->start : 0;
+    if (len)
+        *len = t ? t->len : 0;
+    if (level_db)
+        *level_db = t ? t->level_db : 0.0;
+    if (tau)
+        *tau = t ? t->tau : 0.0;
+    if (freq)
+        *freq = t ? t->freq : 0.0;
+    return t ? t->cls : -1;
+}
+
 int vsm_gen_noise(unsigned int seed, double rms, int n)
 {
     vsm_rng_t rng;
     int k;
+    tr_clear();
     vsm_rng_seed(&rng, (uint64_t)seed);
     gen_alloc(n > 0 ? n : 0);
     for (k = 0; k < gen_len; k++) {
@@ -263,6 +516,7 @@ int vsm_gen_tone(double cfo_spacings, double rms, int n)
     const double f = cfo_spacings / GEN_LONG_N;
     const double amp = rms * gen_sqrt2;
     int k;
+    tr_clear();
     gen_alloc(n > 0 ? n : 0);
     for (k = 0; k < gen_len; k++) {
         double fr = f * (double)k;
@@ -288,6 +542,7 @@ int vsm_gen_short_only(unsigned int seed, double snr_db, double cfo_spacings, do
     if (tail < 0)
         tail = 0;
     total = lead_in + GEN_N_SHORT * GEN_SHORT_N + tail;
+    tr_clear();
     vsm_rng_seed(&rng, (uint64_t)seed);
     cbuf_init(&sig, total);
     pos = lead_in;
@@ -298,7 +553,7 @@ int vsm_gen_short_only(unsigned int seed, double snr_db, double cfo_spacings, do
             sig.im[pos] = sym_im[k];
         }
     make_taps(&rng, 1, h_re, h_im);
-    channel_out(&rng, &sig, h_re, h_im, cfo_spacings, rms, noise_rms_of(rms, snr_db));
+    channel_out(&rng, &sig, h_re, h_im, cfo_spacings, rms, noise_rms_of(rms, snr_db), 0);
     cbuf_free(&sig);
     gen_truth_boundary = -1;
     gen_truth_cfo = cfo_spacings;

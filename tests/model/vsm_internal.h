@@ -60,8 +60,12 @@ static inline int64_t vsm_wrapu(int64_t v, int w)
 #define VSM_FINE_SHIFT 3
 #define VSM_K_Q 1686
 #define VSM_ITERS 16
-#define VSM_HDR_LEN 32
-#define VSM_FORMAT_ID 0x01
+#define VSM_CMP_SHIFT_C 11
+#define VSM_CMP_SHIFT_F 10
+#define VSM_WR_COARSE (2 * VSM_SHORT_LEN)
+#define VSM_WR_FINE VSM_FINE_WIN
+#define VSM_HDR_LEN 33
+#define VSM_FORMAT_ID 0x02
 #define VSM_RESTART_AHEAD 3
 
 /* Detector states, encoded as vs_state_e. */
@@ -105,5 +109,21 @@ int vsm_est_sliding(int idx, long long *p_re, long long *p_im, long long *r);
 int vsm_est_fine_of(int idx);
 /* Search time-out and fine rejection counts; returns 1 once an estimate exists. */
 int vsm_est_counts(int *n_timeout, int *n_reject);
+/* Edge rejection count since arm (saturating at 255). */
+int vsm_est_edge_count(void);
+
+/* Generator internals for the self test (vsm_gen.c, section "Mains switching
+ * transients"). Transient classes and the train spacing. */
+#define VSM_TR_IMPULSE 0
+#define VSM_TR_RINGING 1
+#define VSM_TR_BURST 2
+#define VSM_TR_NONE 3
+#define VSM_TRAIN_PERIOD 2048
+#define VSM_TRAIN_JITTER 8
+/* The clean waveform of a transient, noise floor sigma = 1, phase phi: writes
+ * len samples (at most n) to re, im and returns len. For a burst, the
+ * waveform draws from rng; the other classes draw nothing. */
+int vsm_gen_test_wave(int cls, double level_db, double tau, double freq, double phi, int len,
+                      vsm_rng_t *rng, double *re, double *im, int n);
 
 #endif

@@ -47,12 +47,12 @@ static void prefix_free(prefix_t *pf)
     free(pf->e);
 }
 
-/* Sum over k = lo .. n (lo <= n). */
-static void window_sum(const prefix_t *pf, int lo, int n, double *p_re, double *p_im, double *r)
+/* P over k = lo .. n and R over k = lo_r .. n (lo, lo_r <= n). */
+static void window_sum(const prefix_t *pf, int lo, int lo_r, int n, double *p_re, double *p_im, double *r)
 {
     *p_re = pf->re[n + 1] - pf->re[lo];
     *p_im = pf->im[n + 1] - pf->im[lo];
-    *r = pf->e[n + 1] - pf->e[lo];
+    *r = pf->e[n + 1] - pf->e[lo_r];
 }
 
 static double wrap_pi(double a)
@@ -84,23 +84,30 @@ int vsm_score(int thresh, double *b_est, double *cfo_est)
     prefix_build(&coarse, si, sq, n_len, VSM_SHORT_LEN);
     prefix_build(&fine_pf, si, sq, n_len, VSM_FINE_LAG);
     for (n = 0; n < n_len && !found; n++) {
-        int lo;
-        double p_re, p_im, r, mag, r_floor;
+        int lo, lo_r, wr;
+        double p_re, p_im, r, mag, r_floor, metric;
         int cmp;
         if (pend_valid && n == pend_t0) {
             pend_valid = 0;
             t0 = n;
             fine = pend_fine;
         }
+        /* the coarse R spans the 128 samples of P (WR = L + W), the fine R its window */
+        wr = fine ? VSM_WR_FINE : VSM_WR_COARSE;
         lo = n - ((fine ? VSM_FINE_WIN : VSM_SHORT_LEN) - 1);
         if (lo < t0)
             lo = t0;
-        window_sum(fine ? &fine_pf : &coarse, lo, n, &p_re, &p_im, &r);
+        lo_r = n - (wr - 1);
+        if (lo_r < t0)
+            lo_r = t0;
+        window_sum(fine ? &fine_pf : &coarse, lo, lo_r, n, &p_re, &p_im, &r);
         mag = sqrt(p_re * p_re + p_im * p_im);
+        /* the metric is 1.0 on a clean repetition in both configurations: 2|P|/R
+         * coarse, |P|/R fine */
+        metric = fine ? mag : 2.0 * mag;
         /* the energy floor applies to R_scaled, R >> 3 in the fine configuration */
         r_floor = fine ? (double)VSM_R_MIN * (1 << VSM_FINE_SHIFT) : (double)VSM_R_MIN;
-        cmp = (r > 0.0) && (mag > th * r) && (r >= r_floor) &&
-              (n - t0 >= (fine ? VSM_FINE_WIN : VSM_SHORT_LEN));
+        cmp = (r > 0.0) && (metric > th * r) && (r >= r_floor) && (n - t0 >= wr);
         if (n <= discard_until)
             continue;
         switch (state) {
@@ -151,9 +158,10 @@ int vsm_score(int thresh, double *b_est, double *cfo_est)
                 fr = r / (1 << VSM_FINE_SHIFT);
             }
             if (n == e_idx) {
-                /* the same energy condition as the estimator: the fine window must
+                /* a maximum on an edge of the window is no detection; inside, the
+                 * same energy condition as the estimator: the fine window must
                  * carry the short section's energy */
-                if (fcmp && fr >= cr) {
+                if (nf != ws && nf != e_idx && fcmp && fr >= cr / 2.0) {
                     double c8 = 8.0 * thc;
                     double cfo_rad = c8 + wrap_pi(thf - c8);
                     if (b_est)
