@@ -163,11 +163,58 @@ module vs_corr
   ) == RUN_POS_W'(RUN_LEN - 1)))
   else $error("vs_corr: frame end not right after its accumulate window");
 
-  // R is an energy: never negative, at most window * 2^23, and R_scaled fits 2^30.
+  // Both leaving products of R are accumulated or neither, and likewise the four
+  // of P; R's window is never shorter than P's, so R leaves only when P does.
+  localparam int unsigned POS_R_LEAVE = 6;  // run positions of R -= E.I^2, E.Q^2
+  localparam int unsigned POS_P_LEAVE = 8;  // run positions 8 .. 11: P's leaving terms
+  localparam int unsigned POS_P_LEAVE_LAST = 11;
+
+  logic leave_r_taken_q;  // R's first leaving product of this run was accumulated
+
+  always_ff @(posedge clk) begin
+    if (mul_rsp_i.valid && (run_pos_q == RUN_POS_W'(POS_R_LEAVE))) begin
+      leave_r_taken_q <= mul_rsp_i.tag.valid;
+    end
+  end
+
+  a_leave_r_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mul_rsp_i.valid && (run_pos_q == RUN_POS_W'(POS_R_LEAVE + 1)) |->
+      (mul_rsp_i.tag.valid == leave_r_taken_q))
+  else $error("vs_corr: one of R's two leaving products left out");
+
+  a_leave_p_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mul_rsp_i.valid && (run_pos_q > RUN_POS_W'(POS_P_LEAVE))
+      && (run_pos_q <= RUN_POS_W'(POS_P_LEAVE_LAST)) |->
+      (mul_rsp_i.tag.valid == $past(
+      mul_rsp_i.tag.valid
+  )))
+  else $error("vs_corr: P's leaving products not all accumulated or all left out");
+
+  a_leave_r_within_p :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mul_rsp_i.valid && (run_pos_q == RUN_POS_W'(POS_P_LEAVE)) && leave_r_taken_q |->
+      mul_rsp_i.tag.valid)
+  else $error("vs_corr: R's leaving term accumulated without P's");
+
+  // R is an energy: never negative, at most WR * 2^23 (2^30 coarse, 2^33 fine);
+  // |P| at most W * 2^23 per part; R_scaled fits 2^30 in both configurations.
   localparam longint unsigned E_MAX = 64'd1 << (PROD_W - 1);
-  localparam longint unsigned R_MAX_COARSE = 64'(CFG.short_len) * E_MAX;
-  localparam longint unsigned R_MAX_FINE = 64'(CFG.fine_win) * E_MAX;
+  localparam longint unsigned R_MAX_COARSE = 64'(wr_coarse(CFG)) * E_MAX;
+  localparam longint unsigned R_MAX_FINE = 64'(wr_fine(CFG)) * E_MAX;
+  localparam longint P_MAX_COARSE = longint'(CFG.short_len) * longint'(E_MAX);
+  localparam longint P_MAX_FINE = longint'(CFG.fine_win) * longint'(E_MAX);
   localparam longint unsigned RSC_MAX = 64'd1 << (RSC_W - 1);
+  localparam longint unsigned THR_LIMIT = 64'd1 << THR_W;
+  localparam longint unsigned THK_MAX = (64'd1 << THK_W) - 1;  // any thK input
+
+  // The bounds of the specification: R_scaled fits RSC_W bits unshifted (coarse)
+  // and shifted (fine), and thK * R_scaled fits THR_W bits.
+  if (R_MAX_COARSE > RSC_MAX || (R_MAX_FINE >> FINE_SHIFT) > RSC_MAX
+      || THK_MAX * RSC_MAX >= THR_LIMIT) begin : g_bound_check
+    $error("vs_corr: energy windows exceed the widths of R_scaled or thR");
+  end
 
   a_r_not_negative :
   assert property (@(posedge clk) disable iff (!rst_n) res_o.valid |-> (res_o.r >= 0))
@@ -178,6 +225,21 @@ module vs_corr
       64'(res_o.r)
   ) <= (res_o.fine ? R_MAX_FINE : R_MAX_COARSE)))
   else $error("vs_corr: R above its window bound at a result");
+
+  a_p_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_o.valid |->
+      (longint'(res_o.p_re) <= (res_o.fine ? P_MAX_FINE : P_MAX_COARSE))
+      && (longint'(res_o.p_re) >= -(res_o.fine ? P_MAX_FINE : P_MAX_COARSE))
+      && (longint'(res_o.p_im) <= (res_o.fine ? P_MAX_FINE : P_MAX_COARSE))
+      && (longint'(res_o.p_im) >= -(res_o.fine ? P_MAX_FINE : P_MAX_COARSE)))
+  else $error("vs_corr: P above its window bound at a result");
+
+  // thR = thK * R_scaled stays within thK's width times R_scaled, below 2^41.
+  a_th_r_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_o.valid && (res_o.r >= 0) |-> (64'(res_o.th_r) <= THK_MAX * 64'(res_o.r_scaled)))
+  else $error("vs_corr: thR above its bound at a result");
 
   a_r_scaled_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

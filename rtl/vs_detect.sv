@@ -1,8 +1,8 @@
 // Detection state machine of volley-sync: threshold compare, coarse maximum search
-// with time-out, fine window and boundary, offset estimate (one rotation, one
-// vectoring), freeze post_extra samples after the window end, and the readout
-// header. Bit-true to the specification, sections "Detection" and "Bit-true
-// arithmetic"; frame cycles as in "Sample frame and slot table".
+// with time-out, fine window with edge rejection and boundary, offset estimate (one
+// rotation, one vectoring), freeze post_extra samples after the window end, and the
+// readout header. Bit-true to the specification, sections "Detection" and
+// "Bit-true arithmetic"; frame cycles as in "Sample frame and slot table".
 
 module vs_detect
   import vs_pkg::*;
@@ -47,7 +47,10 @@ module vs_detect
   // ---------------------------------------------------------------- constants
   localparam int unsigned THRESH_W = 8;
   localparam int unsigned THK_PROD_W = THRESH_W + THK_W;  // thresh * K_Q before >> 8
-  localparam int unsigned CMP_W = COUT_W + MAG_CMP_SHIFT;  // mag << 10
+  // (mag << shift) > thR is mag > (thR >> shift) for integers: the shift of the
+  // frame's configuration is applied to thR at capture, off the decision path.
+  localparam int unsigned CMP_SHIFT_MIN = (CMP_SHIFT_C < CMP_SHIFT_F) ? CMP_SHIFT_C : CMP_SHIFT_F;
+  localparam int unsigned TH_CMP_W = THR_W - CMP_SHIFT_MIN;
   // Coarse angle to fine lag: the coarse phase is over short_len samples, the fine
   // one over fine_lag, so the coarse correction of the fine sum is 8 * thc.
   localparam int unsigned COARSE_TO_FINE_SHIFT = $clog2(CFG.fine_lag / CFG.short_len);
@@ -61,9 +64,10 @@ module vs_detect
   localparam logic [IDX_W-1:0] FREEZE_IDX = IDX_W'(CFG.fine_cand_len - 1 + CFG.post_extra);  // F - ws
   localparam logic [IDX_W-1:0] SYM_PERIOD_IDX = IDX_W'(CFG.fine_lag + CFG.cp_len);  // from B
   localparam logic [RSC_W-1:0] R_MIN = RSC_W'(CFG.r_min);
-  localparam logic [IDX_W-1:0] COARSE_WIN_IDX = IDX_W'(CFG.short_len);
-  localparam logic [IDX_W-1:0] FINE_WIN_IDX = IDX_W'(CFG.fine_win);
+  localparam logic [IDX_W-1:0] COARSE_WR_IDX = IDX_W'(wr_coarse(CFG));
+  localparam logic [IDX_W-1:0] FINE_WR_IDX = IDX_W'(wr_fine(CFG));
   localparam logic [NCAP_W-1:0] DEPTH_CAP = NCAP_W'(CFG.depth);
+  localparam logic [ADDR_W-1:0] ADDR_MASK = ADDR_W'(CFG.depth - 1);  // ring of depth samples
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
 
   // Freeze sequence, in frame cycles of sample F (cycle 0: F presented).
@@ -75,17 +79,17 @@ module vs_detect
 
   // Side information of one result, carried with its vectoring request.
   typedef struct packed {
-    logic [IDX_W-1:0] idx;
-    logic             fine;       // configuration of the frame
-    logic             stale;      // result of the sums before a restart: discarded
-    logic             r_ok;       // R_scaled >= r_min
-    logic             filled;     // n - t0 >= W: the window has filled since t0
-    logic             r_ge_cr;    // R_scaled >= cr: the fine energy condition
-    logic [RSC_W-1:0] r_scaled;
-    logic [THR_W-1:0] th_r;
-    logic             in_win;     // ws <= idx <= E
-    logic             win_first;  // idx = ws
-    logic             win_last;   // idx = E
+    logic [IDX_W-1:0]    idx;
+    logic                fine;       // configuration of the frame
+    logic                stale;      // result of the sums before a restart: discarded
+    logic                r_ok;       // R_scaled >= r_min
+    logic                filled;     // n - t0 >= WR: the energy window has filled
+    logic                r_ge_cr;    // R_scaled >= cr >> 1: the fine energy condition
+    logic [RSC_W-1:0]    r_scaled;
+    logic [TH_CMP_W-1:0] th_cmp;     // thR >> CMP_SHIFT of the frame's configuration
+    logic                in_win;     // ws <= idx <= E
+    logic                win_first;  // idx = ws
+    logic                win_last;   // idx = E
   } side_t;
 
   // ---------------------------------------------------------------- registers
@@ -106,10 +110,12 @@ module vs_detect
   logic flight_valid_q;  // a result's vectoring is in the CORDIC
   logic pend_t0_q;  // restart decided, result t0 not yet captured
   logic [IDX_W-1:0] t0_q;  // restart index: 0 at arm, n + 3 after a restart decision
-  logic filled_q;  // a result with n - t0 >= W has been captured since t0
+  logic filled_q;  // a result with n - t0 >= WR has been captured since t0
   logic fine_first_q;  // no fine window result taken yet
   logic [CNT_W-1:0] n_timeout_q;
   logic [CNT_W-1:0] n_reject_q;
+  logic [CNT_W-1:0] n_edge_q;
+  logic edge_rej_q;  // a fine maximum on a window edge was rejected since arm
   logic [NCAP_W-1:0] n_cap_q;
   logic [FZ_W-1:0] fz_q;
 
@@ -133,8 +139,8 @@ module vs_detect
   logic [ANG_W-1:0] thf_q;
   logic signed [CIN_W-1:0] xf_q;
   logic signed [CIN_W-1:0] yf_q;
-  logic fpass_q;  // fcmp and fr >= cr of the fine maximum
-  logic edge_q;
+  logic fpass_q;  // fcmp and fr >= cr >> 1 of the fine maximum
+  logic nf_edge_q;  // the fine maximum is ws (or E)
   logic [ANG_W-1:0] thr_q;
   logic hdr_clip_q;
   logic hdr_overrun_q;
@@ -147,16 +153,20 @@ module vs_detect
   // vectoring is requested for cycle 19.
   logic [IDX_W-1:0] cap_win_offset;
   logic [IDX_W-1:0] cap_fill_offset;
-  logic [IDX_W-1:0] cap_win_len;
+  logic [IDX_W-1:0] cap_wr_len;
+  logic [TH_CMP_W-1:0] cap_th_cmp;
   side_t cap_side;
   logic cap_read;
   logic signed [CIN_W-1:0] cap_ps_x;
   logic signed [CIN_W-1:0] cap_ps_y;
 
   assign cap_win_offset  = res_i.idx - ws_q;
-  // The hold-off n - t0 >= W is latched once true, so it survives index wrap.
+  // The hold-off n - t0 >= WR is latched once true, so it survives index wrap.
   assign cap_fill_offset = res_i.idx - t0_q;
-  assign cap_win_len     = res_i.fine ? FINE_WIN_IDX : COARSE_WIN_IDX;
+  assign cap_wr_len      = res_i.fine ? FINE_WR_IDX : COARSE_WR_IDX;
+
+  // thR >> CMP_SHIFT of the frame's configuration, from the registered result.
+  assign cap_th_cmp      = TH_CMP_W'(res_i.th_r >> (res_i.fine ? CMP_SHIFT_F : CMP_SHIFT_C));
 
   always_comb begin
     cap_side.idx       = res_i.idx;
@@ -165,11 +175,13 @@ module vs_detect
     // (restart_valid_q, below); one captured after it is stale until t0 arrives.
     cap_side.stale     = restart_valid_q || (pend_t0_q && (res_i.idx != t0_q));
     cap_side.r_ok      = (res_i.r_scaled >= R_MIN);
-    cap_side.filled    = filled_q || (cap_fill_offset >= cap_win_len);
-    // cr is fixed from the MAXSEARCH exit on, before any fine window result.
-    cap_side.r_ge_cr   = (res_i.r_scaled >= cr_q);
+    cap_side.filled    = filled_q || (cap_fill_offset >= cap_wr_len);
+    // cr is fixed from the MAXSEARCH exit on, before any fine window result. It
+    // spans both halves of the coarse window, as much energy as the scaled fine
+    // window; half of it, one half's energy, keeps a margin of two against noise.
+    cap_side.r_ge_cr   = (res_i.r_scaled >= (cr_q >> 1));
     cap_side.r_scaled  = res_i.r_scaled;
-    cap_side.th_r      = res_i.th_r;
+    cap_side.th_cmp    = cap_th_cmp;
     cap_side.in_win    = (cap_win_offset < FINE_LEN_IDX);
     cap_side.win_first = (cap_win_offset == '0);
     cap_side.win_last  = (cap_win_offset == FINE_LAST_IDX);
@@ -212,8 +224,10 @@ module vs_detect
   logic fine_read;  // FINE: a result inside [ws, E]
   logic fine_take;
   logic fine_end;  // FINE: result E
+  logic fine_edge;  // FINE: the maximum at E is ws or E
   logic fine_pass;
   logic fine_reject;
+  logic edge_reject;
   logic restart_now;
   logic est_rot_done;  // ESTIMATE: rotation answer, cycle 52 of E
   logic est_vec_done;  // ESTIMATE: vectoring answer, cycle 69 of E
@@ -233,10 +247,9 @@ module vs_detect
       && !arm_i;
   assign result_read = rsp_frame && !flight_q.stale;
 
-  // cmp(n) = ((mag << 10) > thR) and (R_scaled >= r_min) and (n - t0 >= W):
-  // strict, exact, held off until the window has filled since the restart.
-  assign cmp = ({rsp_mag, {MAG_CMP_SHIFT{1'b0}}} > CMP_W'(flight_q.th_r)) && flight_q.r_ok
-      && flight_q.filled;
+  // cmp(n) = ((mag << CMP_SHIFT) > thR) and (R_scaled >= r_min) and (n - t0 >= WR):
+  // strict, exact, held off until the energy window has filled since the restart.
+  assign cmp = (rsp_mag > COUT_W'(flight_q.th_cmp)) && flight_q.r_ok && flight_q.filled;
   assign mag_gt_cmag = (rsp_mag > cmag_q);
   assign mag_gt_fmag = (rsp_mag > fmag_q);
   assign search_age = flight_q.idx - nx_q;
@@ -251,10 +264,13 @@ module vs_detect
   assign fine_read = result_read && (state_q == ST_FINE) && flight_q.in_win;
   assign fine_take = fine_read && (fine_first_q || mag_gt_fmag);
   assign fine_end = fine_read && flight_q.win_last;
-  // The fine maximum must pass the compare and carry the coarse energy at p.
-  assign fine_pass = fine_end && (fine_take ? (cmp && flight_q.r_ge_cr) : fpass_q);
-  assign fine_reject = fine_end && !fine_pass;
-  assign restart_now = max_found || max_timeout || fine_reject;
+  // A maximum on an edge of the window is rejected first (a maximum taken at E is
+  // E itself); one inside must pass the compare and carry the coarse energy at p.
+  assign fine_edge = fine_take || nf_edge_q;
+  assign edge_reject = fine_end && fine_edge;
+  assign fine_pass = fine_end && !fine_edge && fpass_q;
+  assign fine_reject = fine_end && !fine_edge && !fpass_q;
+  assign restart_now = max_found || max_timeout || fine_reject || edge_reject;
 
   assign est_rot_done = cordic_rsp_i.valid && !arm_i && (state_q == ST_ESTIMATE)
       && (cordic_rsp_i.mode == CORDIC_ROT);
@@ -266,10 +282,10 @@ module vs_detect
   assign freeze_done = (fz_q == FZ_DONE);
   assign sym_hit = smp_i.valid && !arm_i && sym_armed_q && ((smp_i.idx - b_q) == SYM_PERIOD_IDX);
 
-  // Rotation of the fine sum at its maximum by -8 * thc (mod 2^16); when the
-  // maximum is E itself it is taken in this same decision.
-  assign rot_x = fine_take ? flight_x_q : xf_q;
-  assign rot_y = fine_take ? flight_y_q : yf_q;
+  // Rotation of the fine sum at its maximum by -8 * thc (mod 2^16); a passing
+  // maximum lies inside the window, so it is the held one.
+  assign rot_x = xf_q;
+  assign rot_y = yf_q;
   assign rot_angle = '0 - {thc_q[ANG_W-1-COARSE_TO_FINE_SHIFT:0], {COARSE_TO_FINE_SHIFT{1'b0}}};
 
   // cfo = 8 * thc + thr, both signed 16 bits, 20-bit result.
@@ -283,7 +299,7 @@ module vs_detect
     else if (max_found) state_d = ST_FINE;
     else if (max_timeout) state_d = ST_SEARCH;
     else if (fine_pass) state_d = ST_ESTIMATE;
-    else if (fine_reject) state_d = ST_SEARCH;
+    else if (fine_reject || edge_reject) state_d = ST_SEARCH;
     else if (est_vec_done) state_d = ST_POST;
     else if (freeze_done) state_d = ST_FROZEN;
   end
@@ -311,6 +327,8 @@ module vs_detect
       fine_first_q    <= 1'b0;
       n_timeout_q     <= '0;
       n_reject_q      <= '0;
+      n_edge_q        <= '0;
+      edge_rej_q      <= 1'b0;
       n_cap_q         <= '0;
       fz_q            <= FZ_IDLE;
     end else if (arm_i) begin
@@ -336,6 +354,8 @@ module vs_detect
       fine_first_q    <= 1'b0;
       n_timeout_q     <= '0;
       n_reject_q      <= '0;
+      n_edge_q        <= '0;
+      edge_rej_q      <= 1'b0;
       n_cap_q         <= '0;
       fz_q            <= FZ_IDLE;
     end else begin
@@ -345,7 +365,7 @@ module vs_detect
       if (restart_now) restart_fine_q <= max_found;
 
       if (max_found) det_q <= 1'b1;
-      else if (fine_reject) det_q <= 1'b0;
+      else if (fine_reject || edge_reject) det_q <= 1'b0;
 
       if (est_vec_done) begin
         cfo_valid_q <= 1'b1;
@@ -360,6 +380,8 @@ module vs_detect
 
       if (max_timeout && (n_timeout_q != CNT_MAX)) n_timeout_q <= n_timeout_q + 1'b1;
       if (fine_reject && (n_reject_q != CNT_MAX)) n_reject_q <= n_reject_q + 1'b1;
+      if (edge_reject && (n_edge_q != CNT_MAX)) n_edge_q <= n_edge_q + 1'b1;
+      if (edge_reject) edge_rej_q <= 1'b1;
 
       // Restart at t0 = n + 3: results until t0 are discarded.
       if (restart_now) pend_t0_q <= 1'b1;
@@ -439,13 +461,13 @@ module vs_detect
 
     // Fine maximum; b_q holds nf + 1, which is B once result E has been read.
     if (fine_take) begin
-      b_q     <= flight_q.idx + IDX_ONE;
-      fmag_q  <= rsp_mag;
-      thf_q   <= rsp_ang;
-      xf_q    <= flight_x_q;
-      yf_q    <= flight_y_q;
-      fpass_q <= cmp && flight_q.r_ge_cr;
-      edge_q  <= flight_q.win_first || flight_q.win_last;
+      b_q       <= flight_q.idx + IDX_ONE;
+      fmag_q    <= rsp_mag;
+      thf_q     <= rsp_ang;
+      xf_q      <= flight_x_q;
+      yf_q      <= flight_y_q;
+      fpass_q   <= cmp && flight_q.r_ge_cr;
+      nf_edge_q <= flight_q.win_first || flight_q.win_last;
     end
 
     if (est_vec_done) thr_q <= rsp_ang;
@@ -494,10 +516,10 @@ module vs_detect
     hdr_o            = '0;
     hdr_o.clip       = hdr_clip_q;
     hdr_o.overrun    = hdr_overrun_q;
-    hdr_o.edge_max   = edge_q;
+    hdr_o.edge_rej   = edge_rej_q;
     hdr_o.short_cap  = (n_cap_q < DEPTH_CAP);
     hdr_o.n_cap      = n_cap_q;
-    hdr_o.first_addr = first_q[ADDR_W-1:0];
+    hdr_o.first_addr = first_q[ADDR_W-1:0] & ADDR_MASK;
     hdr_o.b_pos      = b_pos_q;
     hdr_o.p_pos      = p_pos_q;
     hdr_o.thc        = thc_q;
@@ -509,6 +531,7 @@ module vs_detect
     hdr_o.fmag       = fmag_q[MAG_HDR_W-1:0];
     hdr_o.n_timeout  = n_timeout_q;
     hdr_o.n_reject   = n_reject_q;
+    hdr_o.n_edge     = n_edge_q;
   end
 
   // ---- assertions
@@ -607,6 +630,121 @@ module vs_detect
   a_no_result_idle :
   assert property (@(posedge clk) disable iff (!rst_n) res_i.valid |-> state_q != ST_IDLE)
   else $error("vs_detect: result while IDLE");
+
+  // The compare in the form of the specification, (mag << CMP_SHIFT) > thR with the
+  // full thR carried beside the request: the shift folded into thR at capture is
+  // exact, 11 coarse and 10 fine.
+  localparam int unsigned CHK_CMP_W = COUT_W + CMP_SHIFT_C;
+  logic [   THR_W-1:0] chk_req_th_r_q;
+  logic [   THR_W-1:0] chk_flight_th_r_q;
+  logic [CHK_CMP_W-1:0] chk_mag_shifted;
+
+  always_ff @(posedge clk) begin
+    if (cap_read) chk_req_th_r_q <= res_i.th_r;
+    if (req_valid_q && req_frame_q) chk_flight_th_r_q <= chk_req_th_r_q;
+  end
+
+  assign chk_mag_shifted = flight_q.fine ? (CHK_CMP_W'(rsp_mag) << CMP_SHIFT_F)
+                                         : (CHK_CMP_W'(rsp_mag) << CMP_SHIFT_C);
+
+  a_cmp_shift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_read |-> (rsp_mag > COUT_W'(flight_q.th_cmp))
+                      == (chk_mag_shifted > CHK_CMP_W'(chk_flight_th_r_q)))
+  else $error("vs_detect: compare differs from (mag << CMP_SHIFT) > thR");
+
+  // The hold-off n - t0 >= WR against a wide count of the results since t0 (the
+  // first result of the new sums is t0; every running frame gives one result).
+  localparam int unsigned CHK_W = 32;
+  localparam logic [CHK_W-1:0] CHK_IDX_HALF = 1 << (IDX_W - 1);
+  localparam logic [CHK_W-1:0] CHK_WR_COARSE = wr_coarse(CFG);
+  localparam logic [CHK_W-1:0] CHK_WR_FINE = wr_fine(CFG);
+  logic [CHK_W-1:0] chk_off_q;  // n - t0 of the next result of the current sums
+  logic             chk_cap;
+
+  assign chk_cap = res_i.valid && !arm_i && !cap_side.stale;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_off_q <= '0;
+    end else if (arm_i || restart_now) begin
+      chk_off_q <= '0;
+    end else if (chk_cap) begin
+      chk_off_q <= chk_off_q + 1'b1;
+    end
+  end
+
+  a_hold_off_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_cap |-> cap_side.filled == (chk_off_q >= (res_i.fine ? CHK_WR_FINE : CHK_WR_COARSE)))
+  else $error("vs_detect: hold-off is not n - t0 >= WR at result %0d", res_i.idx);
+
+  a_t0_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_cap && (chk_off_q < CHK_IDX_HALF) |-> (cap_fill_offset == chk_off_q[IDX_W-1:0]))
+  else $error("vs_detect: result %0d is not n - t0 = %0d after t0", res_i.idx, chk_off_q);
+
+  // The window end has exactly one outcome; a maximum on ws or E is rejected, one
+  // inside passes or is rejected by the compare or the energy condition.
+  logic [IDX_W-1:0] nf_offset;  // nf - ws, once the fine maximum is taken
+
+  assign nf_offset = b_q - IDX_ONE - ws_q;
+
+  a_fine_end_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) fine_end |-> $onehot(
+      {fine_pass, fine_reject, edge_reject}
+  ))
+  else $error("vs_detect: window end without exactly one outcome");
+
+  a_edge_reject_on_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      edge_reject |=> (nf_offset == '0) || (nf_offset == FINE_LAST_IDX))
+  else $error("vs_detect: edge rejection of a maximum inside the window");
+
+  a_pass_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fine_pass |-> !fine_take ##1 (nf_offset != '0) && (nf_offset < FINE_LAST_IDX))
+  else $error("vs_detect: fine maximum on a window edge accepted");
+
+  // The fine energy condition fr >= cr >> 1, taken at capture, still holds for the
+  // cr of the decision (cr does not change in FINE).
+  a_fine_energy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fine_take |-> flight_q.r_ge_cr == (flight_q.r_scaled >= (cr_q >> 1)))
+  else $error("vs_detect: fine energy condition is not fr >= cr >> 1");
+
+  a_edge_reject_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      edge_reject |=> !det_o && (state_o == ST_SEARCH) && restart_o.valid && !restart_o.fine
+                      && edge_rej_q)
+  else $error("vs_detect: edge rejection did not drop det_o and restart coarse");
+
+  // The edge rejection count and flag one clock after each decision clock.
+  logic             chk_edge_due_q;  // the last clock was not an arm pulse
+  logic [CNT_W-1:0] chk_n_edge_q;
+  logic             chk_edge_rej_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_edge_due_q <= 1'b0;
+      chk_n_edge_q   <= '0;
+      chk_edge_rej_q <= 1'b0;
+    end else begin
+      chk_edge_due_q <= !arm_i;
+      chk_n_edge_q   <= n_edge_q + CNT_W'(edge_reject && (n_edge_q != CNT_MAX));
+      chk_edge_rej_q <= edge_rej_q || edge_reject;
+    end
+  end
+
+  a_edge_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_edge_due_q |-> (n_edge_q == chk_n_edge_q) && (edge_rej_q == chk_edge_rej_q))
+  else $error("vs_detect: edge rejection count or flag not counted, saturated or kept until arm");
+
+  a_header_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hdr_o.edge_rej == edge_rej_q) && (hdr_o.n_edge == n_edge_q) && (edge_rej_q == (n_edge_q != '0)))
+  else $error("vs_detect: header edge fields disagree with the edge rejections");
 `endif
 
 endmodule

@@ -35,6 +35,8 @@ package vs_pkg;
 
   // Energy window of each configuration: the coarse R spans all L + W samples
   // of P, the fine R the window W (specification, "Bit-true arithmetic").
+  // verilator lint_off UNUSEDSIGNAL
+  // Each function reads only the fields of the configuration that it derives from.
   function automatic int unsigned wr_coarse(vs_cfg_t cfg);
     return cfg.short_len + cfg.short_len;
   endfunction
@@ -42,6 +44,7 @@ package vs_pkg;
   function automatic int unsigned wr_fine(vs_cfg_t cfg);
     return cfg.fine_win;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------- widths
   localparam int unsigned SAMPLE_W = 12;
@@ -228,7 +231,7 @@ package vs_pkg;
   typedef struct packed {
     logic                    clip;
     logic                    overrun;
-    logic                    edge_rej;   // a fine maximum on a window edge was rejected
+    logic                    edge_rej;    // a fine maximum on a window edge was rejected
     logic                    short_cap;
     logic [NCAP_W-1:0]       n_cap;
     logic [ADDR_W-1:0]       first_addr;

@@ -1,4 +1,4 @@
-// Pin readout: the 32-byte header and the captured samples, oldest first, one
+// Pin readout: the 33-byte header and the captured samples, oldest first, one
 // byte per four-phase handshake on the synchronized ro_next_i, with ring reads
 // through the scheduler (specification, "Readout").
 
@@ -30,6 +30,7 @@ module vs_readout
   localparam int unsigned BYTE_W = 8;
   localparam int unsigned HDR_IDX_W = $clog2(HDR_LEN);
   localparam int unsigned HDR_BODY_LEN = HDR_LEN - 1;  // bytes before the check byte
+  localparam int unsigned HDR_BODY_W = HDR_BODY_LEN * BYTE_W;
   localparam logic [HDR_IDX_W-1:0] HDR_CHECK_IDX = HDR_IDX_W'(HDR_LEN - 1);
   localparam int unsigned LANE_W = 2;
   localparam int unsigned SMP_BYTES = WORD_W / BYTE_W;  // bytes per sample
@@ -41,6 +42,7 @@ module vs_readout
   localparam logic [HDR_IDX_W-1:0] HDR_IDX_ONE = HDR_IDX_W'(1);
   localparam logic [LANE_W-1:0] LANE_ONE = LANE_W'(1);
   localparam logic [ADDR_W-1:0] ADDR_ONE = ADDR_W'(1);
+  localparam logic [ADDR_W-1:0] ADDR_MASK = ADDR_W'(CFG.depth - 1);  // ring of depth samples
 
   // Handshake phases: SETUP has the byte on ro_data_o and waits for a low
   // ro_next_i; VALID waits for its rising edge; FETCH waits for a sample word.
@@ -55,40 +57,44 @@ module vs_readout
   typedef logic [HDR_BODY_LEN-1:0][BYTE_W-1:0] hdr_body_t;
   typedef logic [SMP_BYTES-1:0][BYTE_W-1:0] word_bytes_t;
 
-  ro_state_e                   state_q;
-  logic                        in_samples_q;  // header sent, sample bytes now
-  logic        [HDR_IDX_W-1:0] hdr_idx_q;  // next header byte to load
-  logic        [   LANE_W-1:0] lane_q;  // next byte of the sample word
-  logic        [   NCAP_W-1:0] smp_left_q;  // samples not yet fully loaded
-  logic        [   BYTE_W-1:0] check_q;  // XOR of the header bytes loaded
-  logic                        next_prev_q;
-  logic        [   BYTE_W-1:0] data_q;
-  logic                        valid_q;
-  logic                        last_q;
-  logic                        rd_valid_q;
-  logic        [   ADDR_W-1:0] rd_addr_q;
-  logic                        rd_wait_q;  // granted, response not yet in
-  logic                        word_full_q;
-  word_bytes_t                 word_q;  // sample word, byte 0 first
+  ro_state_e                    state_q;
+  logic                         in_samples_q;  // header sent, sample bytes now
+  logic        [ HDR_IDX_W-1:0] hdr_idx_q;  // next header byte to load
+  logic        [    LANE_W-1:0] lane_q;  // next byte of the sample word
+  logic        [    NCAP_W-1:0] smp_left_q;  // samples not yet fully loaded
+  logic        [    BYTE_W-1:0] check_q;  // XOR of the header bytes loaded
+  logic                         next_prev_q;
+  logic        [    BYTE_W-1:0] data_q;
+  logic                         valid_q;
+  logic                         last_q;
+  logic                         rd_valid_q;
+  logic        [    ADDR_W-1:0] rd_addr_q;
+  logic                         rd_wait_q;  // granted, response not yet in
+  logic                         word_full_q;
+  word_bytes_t                  word_q;  // sample word, byte 0 first
 
-  hdr_body_t                   hdr_body;
-  logic        [   BYTE_W-1:0] flags;
-  logic        [CFO_HDR_W-1:0] cfo_ext;
-  logic                        abort;
-  logic                        next_rise;
-  logic                        grant;
-  logic                        no_samples;
-  logic                        load_byte;
-  logic        [   BYTE_W-1:0] load_data;
-  logic                        load_last;
-  logic                        need_word;
+  logic        [HDR_BODY_W-1:0] hdr_bits;
+  hdr_body_t                    hdr_body;
+  logic        [    BYTE_W-1:0] flags;
+  logic        [ CFO_HDR_W-1:0] cfo_ext;
+  logic                         abort;
+  logic                         next_rise;
+  logic                         grant;
+  logic                         no_samples;
+  logic                         load_byte;
+  logic        [    BYTE_W-1:0] load_data;
+  logic                         load_last;
+  logic                         need_word;
 
   // ------------------------------------------------------------------ header bytes
   // The header body, byte 0 in the least significant bits: the byte map is
   // little-endian field by field, so it is one concatenation.
-  assign flags = {4'b0, hdr_i.short_cap, hdr_i.edge_max, hdr_i.overrun, hdr_i.clip};
+  assign flags = {4'b0, hdr_i.short_cap, hdr_i.edge_rej, hdr_i.overrun, hdr_i.clip};
   assign cfo_ext = {{(CFO_HDR_W - CFO_W) {hdr_i.cfo[CFO_W-1]}}, hdr_i.cfo};
-  assign hdr_body = hdr_body_t'({
+  // Assigned as a plain vector first, so that lint flags a byte map whose fields
+  // do not fill exactly HDR_LEN - 1 bytes.
+  assign hdr_bits = {
+    hdr_i.n_edge,
     hdr_i.n_reject,
     hdr_i.n_timeout,
     hdr_i.fmag,
@@ -103,7 +109,8 @@ module vs_readout
     FIELD16_W'(hdr_i.n_cap),
     flags,
     FORMAT_ID
-  });
+  };
+  assign hdr_body = hdr_body_t'(hdr_bits);
 
   assign no_samples = (hdr_i.n_cap == '0);
   assign abort = arm_i || !frozen_i;
@@ -255,7 +262,7 @@ module vs_readout
         end else if (load_byte && in_samples_q && lane_q == LANE_LAST) begin
           word_full_q <= 1'b0;
           if (smp_left_q != NCAP_ONE) begin
-            rd_addr_q  <= rd_addr_q + ADDR_ONE;
+            rd_addr_q  <= (rd_addr_q + ADDR_ONE) & ADDR_MASK;
             rd_valid_q <= 1'b1;
           end
         end
@@ -330,6 +337,60 @@ module vs_readout
       load_byte && in_samples_q && lane_q == LANE_FIRST |-> word_full_q);
   a_ncap_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) frozen_i |-> 32'(hdr_i.n_cap) <= CFG.depth);
+
+  // The byte map: FORMAT_ID first, the flags with the edge rejection in bit 2, the
+  // edge rejection count last before the check byte.
+  localparam int unsigned HDR_FLAGS_BYTE = 1;
+  localparam int unsigned HDR_N_EDGE_BYTE = HDR_LEN - 2;
+  localparam int unsigned FLAG_EDGE_BIT = 2;
+
+  a_hdr_map :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frozen_i |-> (hdr_body[0] == FORMAT_ID)
+                   && (hdr_body[HDR_FLAGS_BYTE][FLAG_EDGE_BIT] == hdr_i.edge_rej)
+                   && (hdr_body[HDR_N_EDGE_BYTE] == hdr_i.n_edge))
+  else $error("vs_readout: header byte map");
+
+  // HDR_LEN header bytes, the last the XOR of all before it, then three bytes a
+  // sample: counted here apart from the byte counters of the stream.
+  localparam int unsigned CHK_W = 32;
+  localparam logic [CHK_W-1:0] CHK_ONE = 1;
+  localparam logic [CHK_W-1:0] CHK_CHECK_POS = HDR_LEN - 1;
+  localparam logic [CHK_W-1:0] CHK_HDR_LEN = HDR_LEN;
+  localparam logic [CHK_W-1:0] CHK_SMP_BYTES = SMP_BYTES;
+  logic [ CHK_W-1:0] chk_loaded_q;  // bytes loaded onto ro_data_o since the start
+  logic [BYTE_W-1:0] chk_xor;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_loaded_q <= '0;
+    end else if (abort) begin
+      chk_loaded_q <= '0;
+    end else if (state_q == RO_IDLE) begin
+      chk_loaded_q <= CHK_ONE;
+    end else if (load_byte) begin
+      chk_loaded_q <= chk_loaded_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    chk_xor = '0;
+    for (int unsigned k = 0; k < HDR_BODY_LEN; k++) begin
+      chk_xor = chk_xor ^ hdr_body[k];
+    end
+  end
+
+  a_hdr_check_byte :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_byte && !in_samples_q && (hdr_idx_q == HDR_CHECK_IDX) |->
+      (chk_loaded_q == CHK_CHECK_POS) && (load_data == chk_xor))
+  else $error("vs_readout: check byte not byte %0d or not the XOR of the header", HDR_LEN - 1);
+
+  a_stream_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_byte && load_last |->
+      (chk_loaded_q + 1'b1 == CHK_HDR_LEN + CHK_SMP_BYTES * CHK_W'(hdr_i.n_cap)))
+  else $error("vs_readout: stream is not HDR_LEN + 3 * N_CAP bytes");
 `endif
 
 endmodule

@@ -44,6 +44,7 @@ module vs_slot_sched
   localparam int unsigned SLOT_WR = 4;
   // Multiplier slots (frame cycle in which the request register drives vs_mul).
   localparam int unsigned MUL_FIRST = 2;
+  localparam int unsigned MUL_R_LEAVE = 8;  // E.I*E.I, then E.Q*E.Q in slot 9
   localparam int unsigned MUL_LAST = 16;
   // Frame cycles tracked by the stage shift register: 1 .. 17; the frame end flop
   // loads in 17 and is valid in cycle 18.
@@ -53,22 +54,32 @@ module vs_slot_sched
   localparam int unsigned CTX_LAST_READ = MUL_LAST - 1;
 
   // Saturating fill counters: they only need to tell whether a count has reached
-  // the largest lag plus window of either configuration.
-  localparam int unsigned FILL_MAX = CFG.fine_lag + CFG.fine_win;
+  // the largest lag plus window, or energy window, of either configuration.
+  localparam int unsigned COARSE_LW = CFG.short_len + CFG.short_len;
+  localparam int unsigned FINE_LW = CFG.fine_lag + CFG.fine_win;
+  localparam int unsigned LW_MAX = (COARSE_LW > FINE_LW) ? COARSE_LW : FINE_LW;
+  localparam int unsigned COARSE_WR_LEN = wr_coarse(CFG);
+  localparam int unsigned FINE_WR_LEN = wr_fine(CFG);
+  localparam int unsigned WR_MAX = (COARSE_WR_LEN > FINE_WR_LEN) ? COARSE_WR_LEN : FINE_WR_LEN;
+  localparam int unsigned FILL_MAX = (LW_MAX > WR_MAX) ? LW_MAX : WR_MAX;
   localparam int unsigned FILL_W = $clog2(FILL_MAX + 1);
   localparam logic [FILL_W-1:0] COARSE_LAG = FILL_W'(CFG.short_len);
   localparam logic [FILL_W-1:0] COARSE_WIN = FILL_W'(CFG.short_len);
+  localparam logic [FILL_W-1:0] COARSE_WR = FILL_W'(COARSE_WR_LEN);
   localparam logic [FILL_W-1:0] FINE_LAG = FILL_W'(CFG.fine_lag);
   localparam logic [FILL_W-1:0] FINE_WIN = FILL_W'(CFG.fine_win);
+  localparam logic [FILL_W-1:0] FINE_WR = FILL_W'(FINE_WR_LEN);
   localparam logic [FILL_W-1:0] FILL_SAT = '1;
 
-  // Ring address offsets of the lagged operands (mod depth).
+  // Ring address offsets of the lagged operands (mod depth); a ring of fewer than
+  // 2^ADDR_W samples (a power of two) sees only its own address bits.
+  localparam logic [ADDR_W-1:0] ADDR_MASK = ADDR_W'(CFG.depth - 1);
   localparam logic [ADDR_W-1:0] COARSE_LAG_ADDR = ADDR_W'(CFG.short_len);
   localparam logic [ADDR_W-1:0] COARSE_WIN_ADDR = ADDR_W'(CFG.short_len);
-  localparam logic [ADDR_W-1:0] COARSE_LW_ADDR = ADDR_W'(CFG.short_len + CFG.short_len);
+  localparam logic [ADDR_W-1:0] COARSE_LW_ADDR = ADDR_W'(COARSE_LW);
   localparam logic [ADDR_W-1:0] FINE_LAG_ADDR = ADDR_W'(CFG.fine_lag);
   localparam logic [ADDR_W-1:0] FINE_WIN_ADDR = ADDR_W'(CFG.fine_win);
-  localparam logic [ADDR_W-1:0] FINE_LW_ADDR = ADDR_W'(CFG.fine_lag + CFG.fine_win);
+  localparam logic [ADDR_W-1:0] FINE_LW_ADDR = ADDR_W'(FINE_LW);
 
   // Multiplier operand sources.
   typedef enum logic [3:0] {
@@ -83,7 +94,9 @@ module vs_slot_sched
     OPD_THK = 4'd8,
     OPD_RC2 = 4'd9,
     OPD_RC1 = 4'd10,
-    OPD_RC0 = 4'd11
+    OPD_RC0 = 4'd11,
+    OPD_E_I = 4'd12,
+    OPD_E_Q = 4'd13
   } opd_e;
 
   // When a product replaces its accumulator instead of adding to it.
@@ -93,32 +106,40 @@ module vs_slot_sched
     LOAD_ALWAYS  = 2'd2
   } load_e;
 
+  // Which window a product leaves: P's (accumulated only if n - W >= t0) or R's
+  // (only if n - WR >= t0).
+  typedef enum logic [1:0] {
+    LEAVE_NONE = 2'd0,
+    LEAVE_P    = 2'd1,
+    LEAVE_R    = 2'd2
+  } leave_e;
+
   typedef struct packed {
     opd_e        opd_a;
     opd_e        opd_b;
     vs_acc_sel_e sel;
     logic        negate;
     load_e       load;
-    logic        leave;   // leaving term: accumulated only if n - W >= t0
+    leave_e      leave;
   } mul_slot_t;
 
   // The multiplier column of the slot table, indexed by multiplier slot.
   localparam mul_slot_t MUL_TABLE[MUL_FIRST:MUL_LAST] = '{
-      '{OPD_S_I, OPD_S_I, ACC_R, 1'b0, LOAD_RESTART, 1'b0},  //  2: R   += S.I*S.I
-      '{OPD_S_Q, OPD_S_Q, ACC_R, 1'b0, LOAD_NEVER, 1'b0},  //  3: R   += S.Q*S.Q
-      '{OPD_S_I, OPD_A_I, ACC_PRE, 1'b0, LOAD_RESTART, 1'b0},  //  4: Pre += S.I*A.I
-      '{OPD_S_Q, OPD_A_Q, ACC_PRE, 1'b0, LOAD_NEVER, 1'b0},  //  5: Pre += S.Q*A.Q
-      '{OPD_S_Q, OPD_A_I, ACC_PIM, 1'b0, LOAD_RESTART, 1'b0},  //  6: Pim += S.Q*A.I
-      '{OPD_S_I, OPD_A_Q, ACC_PIM, 1'b1, LOAD_NEVER, 1'b0},  //  7: Pim -= S.I*A.Q
-      '{OPD_B_I, OPD_B_I, ACC_R, 1'b1, LOAD_NEVER, 1'b1},  //  8: R   -= B.I*B.I
-      '{OPD_B_Q, OPD_B_Q, ACC_R, 1'b1, LOAD_NEVER, 1'b1},  //  9: R   -= B.Q*B.Q
-      '{OPD_B_I, OPD_C_I, ACC_PRE, 1'b1, LOAD_NEVER, 1'b1},  // 10: Pre -= B.I*C.I
-      '{OPD_B_Q, OPD_C_Q, ACC_PRE, 1'b1, LOAD_NEVER, 1'b1},  // 11: Pre -= B.Q*C.Q
-      '{OPD_B_Q, OPD_C_I, ACC_PIM, 1'b1, LOAD_NEVER, 1'b1},  // 12: Pim -= B.Q*C.I
-      '{OPD_B_I, OPD_C_Q, ACC_PIM, 1'b0, LOAD_NEVER, 1'b1},  // 13: Pim += B.I*C.Q
-      '{OPD_THK, OPD_RC2, ACC_TH, 1'b0, LOAD_ALWAYS, 1'b0},  // 14: TH   = thK*Rc2
-      '{OPD_THK, OPD_RC1, ACC_TH, 1'b0, LOAD_NEVER, 1'b0},  // 15: TH   = TH<<11 + thK*Rc1
-      '{OPD_THK, OPD_RC0, ACC_TH, 1'b0, LOAD_NEVER, 1'b0}  // 16: TH   = TH<<11 + thK*Rc0
+      '{OPD_S_I, OPD_S_I, ACC_R, 1'b0, LOAD_RESTART, LEAVE_NONE},  //  2: R   += S.I*S.I
+      '{OPD_S_Q, OPD_S_Q, ACC_R, 1'b0, LOAD_NEVER, LEAVE_NONE},  //  3: R   += S.Q*S.Q
+      '{OPD_S_I, OPD_A_I, ACC_PRE, 1'b0, LOAD_RESTART, LEAVE_NONE},  //  4: Pre += S.I*A.I
+      '{OPD_S_Q, OPD_A_Q, ACC_PRE, 1'b0, LOAD_NEVER, LEAVE_NONE},  //  5: Pre += S.Q*A.Q
+      '{OPD_S_Q, OPD_A_I, ACC_PIM, 1'b0, LOAD_RESTART, LEAVE_NONE},  //  6: Pim += S.Q*A.I
+      '{OPD_S_I, OPD_A_Q, ACC_PIM, 1'b1, LOAD_NEVER, LEAVE_NONE},  //  7: Pim -= S.I*A.Q
+      '{OPD_E_I, OPD_E_I, ACC_R, 1'b1, LOAD_NEVER, LEAVE_R},  //  8: R   -= E.I*E.I
+      '{OPD_E_Q, OPD_E_Q, ACC_R, 1'b1, LOAD_NEVER, LEAVE_R},  //  9: R   -= E.Q*E.Q
+      '{OPD_B_I, OPD_C_I, ACC_PRE, 1'b1, LOAD_NEVER, LEAVE_P},  // 10: Pre -= B.I*C.I
+      '{OPD_B_Q, OPD_C_Q, ACC_PRE, 1'b1, LOAD_NEVER, LEAVE_P},  // 11: Pre -= B.Q*C.Q
+      '{OPD_B_Q, OPD_C_I, ACC_PIM, 1'b1, LOAD_NEVER, LEAVE_P},  // 12: Pim -= B.Q*C.I
+      '{OPD_B_I, OPD_C_Q, ACC_PIM, 1'b0, LOAD_NEVER, LEAVE_P},  // 13: Pim += B.I*C.Q
+      '{OPD_THK, OPD_RC2, ACC_TH, 1'b0, LOAD_ALWAYS, LEAVE_NONE},  // 14: TH   = thK*Rc2
+      '{OPD_THK, OPD_RC1, ACC_TH, 1'b0, LOAD_NEVER, LEAVE_NONE},  // 15: TH   = TH<<11 + thK*Rc1
+      '{OPD_THK, OPD_RC0, ACC_TH, 1'b0, LOAD_NEVER, LEAVE_NONE}  // 16: TH   = TH<<11 + thK*Rc0
   };
 
   // What the RAM request of a clock was, to route its read data one clock later.
@@ -140,6 +161,8 @@ module vs_slot_sched
     logic signed [SAMPLE_W-1:0] b_q;
     logic signed [SAMPLE_W-1:0] c_i;
     logic signed [SAMPLE_W-1:0] c_q;
+    logic signed [SAMPLE_W-1:0] e_i;
+    logic signed [SAMPLE_W-1:0] e_q;
     logic signed [SAMPLE_W-1:0] thk;
     logic signed [SAMPLE_W-1:0] rc2;
     logic signed [SAMPLE_W-1:0] rc1;
@@ -157,6 +180,8 @@ module vs_slot_sched
       OPD_B_Q: value = ops.b_q;
       OPD_C_I: value = ops.c_i;
       OPD_C_Q: value = ops.c_q;
+      OPD_E_I: value = ops.e_i;
+      OPD_E_Q: value = ops.e_q;
       OPD_THK: value = ops.thk;
       OPD_RC2: value = ops.rc2;
       OPD_RC1: value = ops.rc1;
@@ -188,7 +213,8 @@ module vs_slot_sched
   logic                       ctx_load_q;
   logic                       ctx_mask_a_q;
   logic                       ctx_mask_c_q;
-  logic                       ctx_leave_q;
+  logic                       ctx_leave_q;  // P's leaving terms: n - W >= t0
+  logic                       ctx_leave_r_q;  // R's leaving term: n - WR >= t0
 
   // Operand registers.
   logic signed [SAMPLE_W-1:0] s_i_q;
@@ -227,6 +253,7 @@ module vs_slot_sched
   logic        [  FILL_W-1:0] frame_lag;
   logic        [  FILL_W-1:0] frame_win;
   logic        [  FILL_W-1:0] frame_lag_win;
+  logic        [  FILL_W-1:0] frame_wr;
   logic        [  ADDR_W-1:0] frame_lag_addr;
 
   // A strobe in the arm-pulse clock belongs to the capture the arm cancels.
@@ -241,6 +268,7 @@ module vs_slot_sched
   assign frame_lag = frame_fine ? FINE_LAG : COARSE_LAG;
   assign frame_win = frame_fine ? FINE_WIN : COARSE_WIN;
   assign frame_lag_win = frame_lag + frame_win;
+  assign frame_wr = frame_fine ? FINE_WR : COARSE_WR;
   assign frame_lag_addr = frame_fine ? FINE_LAG_ADDR : COARSE_LAG_ADDR;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -292,17 +320,19 @@ module vs_slot_sched
   // Frame context, written at the end of cycle 0 of a running frame.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_fine_q   <= 1'b0;
-      ctx_load_q   <= 1'b0;
+      ctx_fine_q <= 1'b0;
+      ctx_load_q <= 1'b0;
       ctx_mask_a_q <= 1'b0;
       ctx_mask_c_q <= 1'b0;
-      ctx_leave_q  <= 1'b0;
+      ctx_leave_q <= 1'b0;
+      ctx_leave_r_q <= 1'b0;
     end else if (accept_now) begin
-      ctx_fine_q   <= frame_fine;
-      ctx_load_q   <= restart_now;
+      ctx_fine_q <= frame_fine;
+      ctx_load_q <= restart_now;
       ctx_mask_a_q <= (since_arm_q < frame_lag);
       ctx_mask_c_q <= (since_arm_q < frame_lag_win);
-      ctx_leave_q  <= (frame_since_t0 >= frame_win);
+      ctx_leave_q <= (frame_since_t0 >= frame_win);
+      ctx_leave_r_q <= (frame_since_t0 >= frame_wr);
     end
   end
 
@@ -323,7 +353,7 @@ module vs_slot_sched
   logic      [ADDR_W-1:0] ctx_addr;
   logic                   table_slot_next;
 
-  assign ctx_addr = ctx_idx_q[ADDR_W-1:0];
+  assign ctx_addr = ctx_idx_q[ADDR_W-1:0] & ADDR_MASK;
   // Frames now in cycles 0 .. 3 own the RAM in the next clock (slots 1 .. 4).
   assign table_slot_next = accept_now || (|stage_q[SLOT_WR-1:SLOT_RD_A]);
   assign rd_ready_o = !arm_i && !table_slot_next;
@@ -336,13 +366,13 @@ module vs_slot_sched
     ram_addr_d  = ctx_addr;
     if (accept_now) begin
       ram_dest_d = DEST_A;
-      ram_addr_d = smp_i.idx[ADDR_W-1:0] - frame_lag_addr;
+      ram_addr_d = (smp_i.idx[ADDR_W-1:0] - frame_lag_addr) & ADDR_MASK;
     end else if (stage_q[SLOT_RD_B-1]) begin
       ram_dest_d = DEST_B;
-      ram_addr_d = ctx_addr - (ctx_fine_q ? FINE_WIN_ADDR : COARSE_WIN_ADDR);
+      ram_addr_d = (ctx_addr - (ctx_fine_q ? FINE_WIN_ADDR : COARSE_WIN_ADDR)) & ADDR_MASK;
     end else if (stage_q[SLOT_RD_C-1]) begin
       ram_dest_d = DEST_C;
-      ram_addr_d = ctx_addr - (ctx_fine_q ? FINE_LW_ADDR : COARSE_LW_ADDR);
+      ram_addr_d = (ctx_addr - (ctx_fine_q ? FINE_LW_ADDR : COARSE_LW_ADDR)) & ADDR_MASK;
     end else if (stage_q[SLOT_WR-1]) begin
       ram_write_d = 1'b1;
     end else if (rd_grant) begin
@@ -443,6 +473,10 @@ module vs_slot_sched
     operands.b_q = $signed(b_word_q[WORD_W-1:SAMPLE_W]);
     operands.c_i = ctx_mask_c_q ? OPD_ZERO : $signed(c_word_q[SAMPLE_W-1:0]);
     operands.c_q = ctx_mask_c_q ? OPD_ZERO : $signed(c_word_q[WORD_W-1:SAMPLE_W]);
+    // R's leaving sample x[n-WR]: C (x[n-W-L]) coarse, B (x[n-W]) fine. Its term is
+    // only accumulated once n - WR >= t0 >= 0, where neither is masked.
+    operands.e_i = ctx_fine_q ? operands.b_i : operands.c_i;
+    operands.e_q = ctx_fine_q ? operands.b_q : operands.c_q;
     operands.thk = $signed(SAMPLE_W'(thk_i));
     operands.rc2 = $signed(SAMPLE_W'(r_scaled[RSC_W-1:2*CHUNK_W]));
     operands.rc1 = $signed(SAMPLE_W'(r_scaled[CHUNK_W+:CHUNK_W]));
@@ -451,7 +485,12 @@ module vs_slot_sched
 
   always_comb begin
     tag_d = '0;
-    tag_d.valid = !slot_entry.leave || ctx_leave_q;
+    case (slot_entry.leave)
+      LEAVE_P: tag_d.valid = ctx_leave_q;
+      LEAVE_R: tag_d.valid = ctx_leave_r_q;
+      LEAVE_NONE: tag_d.valid = 1'b1;
+      default: tag_d.valid = 1'b1;
+    endcase
     tag_d.sel = slot_entry.sel;
     tag_d.negate = slot_entry.negate;
     tag_d.load   = (slot_entry.load == LOAD_ALWAYS) || ((slot_entry.load == LOAD_RESTART) && ctx_load_q);
@@ -514,6 +553,13 @@ module vs_slot_sched
 
   // ---- assertions
 `ifndef SYNTHESIS
+  // The ring holds every lagged sample, a power of two at most 2^ADDR_W deep; R's
+  // leaving sample is C (x[n-2L]) coarse and B (x[n-W]) fine, with no read of its own.
+  if ((CFG.depth & (CFG.depth - 1)) != 0 || CFG.depth > (1 << ADDR_W) || CFG.depth < LW_MAX
+      || COARSE_WR_LEN != COARSE_LW || FINE_WR_LEN != CFG.fine_win) begin : g_cfg_check
+    $error("vs_slot_sched: ring depth or energy windows do not fit the slot table");
+  end
+
   logic [IDX_W-1:0] last_idx_q;  // index of the last accepted sample
   logic             any_since_arm_q;  // a sample was accepted since the arm pulse
   logic [IDX_W-1:0] restart_ahead;  // restart index after the last accepted sample
@@ -577,10 +623,75 @@ module vs_slot_sched
     assert property (@(posedge clk) disable iff (!rst_n)
         stage_q[m] |-> mul_req_o.valid && (mul_req_o.tag.sel == MUL_TABLE[m].sel)
                        && (mul_req_o.tag.negate == MUL_TABLE[m].negate)
-                       && (mul_req_o.tag.valid || MUL_TABLE[m].leave)
+                       && (mul_req_o.tag.valid || (MUL_TABLE[m].leave != LEAVE_NONE))
                        && (!mul_req_o.tag.load || (MUL_TABLE[m].load != LOAD_NEVER)))
     else $error("vs_slot_sched: accumulate command does not match slot %0d", m);
+
+    // A leaving product enters its sum exactly when its window's condition holds:
+    // slots 8 and 9 leave R (n - WR >= t0), 10 to 13 leave P (n - W >= t0).
+    if (MUL_TABLE[m].leave != LEAVE_NONE) begin : g_leave
+      a_mul_slot_leave :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          stage_q[m] |-> mul_req_o.tag.valid
+                         == ((MUL_TABLE[m].leave == LEAVE_R) ? ctx_leave_r_q : ctx_leave_q))
+      else $error("vs_slot_sched: leaving product of slot %0d against its window", m);
+    end
   end
+
+  // R's leaving operand is x[n-WR]: C in the coarse configuration, B in the fine one.
+  a_e_operand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stage_q[MUL_R_LEAVE-1] || stage_q[MUL_R_LEAVE]) |->
+      (operands.e_i == (ctx_fine_q ? operands.b_i : operands.c_i))
+      && (operands.e_q == (ctx_fine_q ? operands.b_q : operands.c_q)))
+  else $error("vs_slot_sched: R's leaving operand is not x[n-WR]");
+
+  // R's window is never shorter than P's, and the same in the fine configuration:
+  // R leaves only when P does.
+  a_leave_r_within_p :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|stage_q[CTX_LAST_READ:1]) |-> (!ctx_leave_r_q || ctx_leave_q)
+      && (!ctx_fine_q || (ctx_leave_r_q == ctx_leave_q)))
+  else $error("vs_slot_sched: R leaves without P, or the fine windows differ");
+
+  // The leave conditions against a wide count of samples since t0, kept here apart
+  // from the saturating fill counter: n - W >= t0 for P, n - WR >= t0 for R. A
+  // leaving sample is then written since arm, so it is never masked.
+  localparam int unsigned CHK_W = 32;
+  logic [CHK_W-1:0] chk_since_t0_q;
+  logic [CHK_W-1:0] chk_since_arm_q;
+  logic [CHK_W-1:0] chk_frame_t0;
+  logic [CHK_W-1:0] chk_win;
+  logic [CHK_W-1:0] chk_wr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_since_t0_q  <= '0;
+      chk_since_arm_q <= '0;
+    end else if (arm_i) begin
+      chk_since_t0_q  <= '0;
+      chk_since_arm_q <= '0;
+    end else if (accept_any) begin
+      chk_since_t0_q  <= chk_frame_t0 + 1'b1;
+      chk_since_arm_q <= chk_since_arm_q + 1'b1;
+    end
+  end
+
+  assign chk_frame_t0 = restart_now ? '0 : chk_since_t0_q;
+  assign chk_win = CHK_W'(frame_fine ? CFG.fine_win : CFG.short_len);
+  assign chk_wr = CHK_W'(frame_fine ? FINE_WR_LEN : COARSE_WR_LEN);
+
+  a_leave_p_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_now |-> ((frame_since_t0 >= frame_win) == (chk_frame_t0 >= chk_win))
+      && (!(chk_frame_t0 >= chk_win) || (chk_since_arm_q >= chk_win)))
+  else $error("vs_slot_sched: P's leave condition is not n - W >= t0");
+
+  a_leave_r_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_now |-> ((frame_since_t0 >= frame_wr) == (chk_frame_t0 >= chk_wr))
+      && (!(chk_frame_t0 >= chk_wr) || (chk_since_arm_q >= chk_wr)))
+  else $error("vs_slot_sched: R's leave condition is not n - WR >= t0");
 
   // A pending restart lies in the future: after the last accepted sample, and not
   // yet passed by a later one; at most one is pending.
