@@ -86,7 +86,10 @@ top_targets          200 frames at 30 dB: timing within 8 samples for 95 %, offs
 top_transients       2,000 and more seeded transients with no preamble at
                      thresh_i 128, against the model: det_o rises, fine and edge
                      rejections and search time-outs per class, printed; targets
-                     below
+                     below. Three runs, so that they share the cores:
+                     ``top_transients`` (bursts, and the same number of samples of
+                     plain noise), ``top_transients_impulse``,
+                     ``top_transients_ringing``
 top_after_transient  200 frames at 30 dB, each 64 to 2,000 samples after a
                      transient of a random class: 95 % detected within 8 samples
                      and 0.02 spacings; misses printed by name

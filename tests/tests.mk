@@ -61,6 +61,24 @@ SIM_TESTS += top_targets
 top_targets_BENCH := top
 top_targets_ARGS := +test=targets
 
+# Transient targets, one run per transient class so that they run in parallel;
+# bursts run with the same number of samples of plain noise, their reference.
+SIM_TESTS += top_transients
+top_transients_BENCH := top
+top_transients_ARGS := +test=transients +classes=burst,noise
+
+SIM_TESTS += top_transients_impulse
+top_transients_impulse_BENCH := top
+top_transients_impulse_ARGS := +test=transients +classes=impulse
+
+SIM_TESTS += top_transients_ringing
+top_transients_ringing_BENCH := top
+top_transients_ringing_ARGS := +test=transients +classes=ringing
+
+SIM_TESTS += top_after_transient
+top_after_transient_BENCH := top
+top_after_transient_ARGS := +test=after_transient
+
 MODEL_TESTS := model_self model_numpy model_false_alarm model_transients
 $(eval $(call MODEL_TEST_RULE,model_self,$(BUILD)/model/selftest,$(BUILD)/model/selftest))
 $(eval $(call MODEL_TEST_RULE,model_numpy,$(BUILD)/model/dump,\

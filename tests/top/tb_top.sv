@@ -1,18 +1,22 @@
 // Top-level bench of volley_sync: 80 MHz clock, reset, the block in its default
 // configuration with the bound checker, the edge monitor and the test selection
-// +test=e2e|corners|stream|targets|arm. Seed names are read from the folder given by
+// +test=e2e|corners|stream|targets|arm|transients|after_transient (transients with
+// +classes=impulse,ringing,burst,noise). Seed names come from the folder given by
 // +cases=<dir>, by default ../../tests/cases (the bench runs in build/<test>/).
 
 module tb_top;
   import vs_pkg::*;
   import tb_top_pkg::*;
+  import tb_top_transient_pkg::*;
 
   localparam int unsigned CLK_HALF_PERIOD = 6250;  // ps: 12.5 ns, 80 MHz
   localparam longint unsigned LIMIT_E2E = 12_000_000;
   localparam longint unsigned LIMIT_CORNERS = 12_000_000;
   localparam longint unsigned LIMIT_STREAM = 20_000_000;
   localparam longint unsigned LIMIT_TARGETS = 16_000_000;
-  localparam longint unsigned LIMIT_ARM = 12_000_000;
+  localparam longint unsigned LIMIT_ARM = 24_000_000;
+  localparam longint unsigned LIMIT_TRANSIENTS = 100_000_000;
+  localparam longint unsigned LIMIT_AFTER = 30_000_000;
 
   logic clk = 1'b0;
   always #(CLK_HALF_PERIOD) clk = ~clk;
@@ -61,9 +65,9 @@ module tb_top;
       .cordic_rsp_i(cordic_rsp)
   );
 
-  tb_env           env;
-  tb_tests         tests;
-  longint unsigned edge_limit = LIMIT_E2E;
+  tb_env             env;
+  tb_transient_tests tests;
+  longint unsigned   edge_limit = LIMIT_E2E;
 
   // The monitor: counts the edges and checks every output at every edge.
   always @(posedge clk) begin
@@ -76,6 +80,7 @@ module tb_top;
   initial begin
     string test_name;
     string cases_dir;
+    string classes;
     longint unsigned seed;
     bus.edge_num = 0;
     bus.rst_n = 1'b0;  // in reset from time 0
@@ -87,13 +92,20 @@ module tb_top;
     bus.ro_next_i = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "e2e";
     if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "../../tests/cases";
+    if (!$value$plusargs("classes=%s", classes)) classes = "impulse,ringing,burst,noise";
     case (test_name)
       "e2e": edge_limit = LIMIT_E2E;
       "corners": edge_limit = LIMIT_CORNERS;
       "stream": edge_limit = LIMIT_STREAM;
       "targets": edge_limit = LIMIT_TARGETS;
       "arm": edge_limit = LIMIT_ARM;
-      default: abort($sformatf("unknown test %s (e2e, corners, stream, targets, arm)", test_name));
+      "transients": edge_limit = LIMIT_TRANSIENTS;
+      "after_transient": edge_limit = LIMIT_AFTER;
+      default:
+      abort($sformatf(
+            "unknown test %s (e2e, corners, stream, targets, arm, transients, after_transient)",
+            test_name
+            ));
     endcase
     void'($value$plusargs("max_cycles=%d", edge_limit));
     seed  = longint'(vsm_dpi_pkg::vsm_seed({"tb_top/", test_name}));
@@ -107,6 +119,8 @@ module tb_top;
       "corners": tests.test_corners();
       "stream": tests.test_stream();
       "arm": tests.test_arm();
+      "transients": tests.test_transients(classes);
+      "after_transient": tests.test_after_transient();
       default: tests.test_targets();
     endcase
     finish_test(test_name);

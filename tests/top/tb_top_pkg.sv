@@ -1,8 +1,7 @@
 // Classes of the volley_sync top-level bench: acceptance predictor, sample and
-// pin drivers, event scoreboard, readout host, reporting and the tests e2e,
-// corners, stream, targets and arm. Expected values come from the C reference
-// model over DPI-C and from the bench's own record of what it sent, never from
-// the block.
+// pin drivers, event scoreboard, readout host and the environment that the tests
+// (tb_top_tests_pkg, tb_top_transient_pkg) run on. Expected values come from the C
+// reference model over DPI-C and from the bench's own record of what it sent.
 
 // Every delay below is a phase of 1 to 12499 ps inside the clock, never zero.
 // verilator lint_off ZERODLY
@@ -14,6 +13,10 @@ package tb_top_pkg;
   localparam int unsigned CLKS_PER_SAMPLE = VS_CFG_DEFAULT.clks_per_sample;
   localparam int unsigned RING_DEPTH = VS_CFG_DEFAULT.depth;
   localparam int unsigned HIST = 65536;  // bench records kept per index, modulo
+  // The header of the specification, "Readout", byte map (format 0x02), written
+  // here rather than taken from the design's package.
+  localparam int unsigned HDR_BYTES = 33;
+  localparam int unsigned HDR_FORMAT = 8'h02;
 
   // Frame cycles of the specification, "Interface", timing reference. The value
   // of an output in frame cycle c of a strobe sampled at edge T is seen at
@@ -151,11 +154,11 @@ package tb_top_pkg;
 
   // Signed text with an explicit sign: spacings with four decimals, integers.
   function automatic string sp_text(real value);
-    return $sformatf("%s%.4f", value < 0.0 ? "" : "+", value);
+    return $sformatf("%s%.4f", value < 0.0 ? string'("") : string'("+"), value);
   endfunction
 
   function automatic string int_text(int value);
-    return $sformatf("%s%0d", value < 0 ? "" : "+", value);
+    return $sformatf("%s%0d", value < 0 ? string'("") : string'("+"), value);
   endfunction
 
   function automatic real abs_real(real value);
@@ -198,6 +201,36 @@ package tb_top_pkg;
   endclass
 
   // ---------------------------------------------------------------- stimulus
+  // The truth of one mains switching transient of a stream (specification,
+  // "Reference model", mains switching transients).
+  typedef struct {
+    int cls;  // VSM_TR_IMPULSE, VSM_TR_RINGING, VSM_TR_BURST
+    int start;  // stream index of its first sample
+    int len;
+    real level_db;
+    real tau;
+    real freq;
+  } tb_transient_t;
+
+  function automatic string class_name(int cls);
+    case (cls)
+      VSM_TR_IMPULSE: return "impulse";
+      VSM_TR_RINGING: return "ringing";
+      VSM_TR_BURST: return "burst";
+      VSM_TR_NONE: return "noise";
+      default: return "?";
+    endcase
+  endfunction
+
+  function automatic string transient_text(tb_transient_t tr);
+    string text = $sformatf(
+        "%s at %0d, %0d samples, %.1f dB", class_name(tr.cls), tr.start, tr.len, tr.level_db
+    );
+    if (tr.cls == VSM_TR_RINGING)
+      text = {text, $sformatf(", tau %.1f, f %s cycles per sample", tr.tau, sp_text(tr.freq))};
+    return text;
+  endfunction
+
   // One generated stream and its truth, copied out of the model so that the model's
   // generator is free for the next stream.
   class tb_frame;
@@ -209,6 +242,8 @@ package tb_top_pkg;
     int n_taps;
 
     int words[$];  // {Q, I} per sample
+    tb_transient_t transients[$];  // in stream order
+    int gap;  // frame after a transient: its last sample to the short section
     int truth_b;  // first sample after element C, stream index; -1 if none
     real truth_cfo;
     bit score_found;
@@ -220,6 +255,13 @@ package tb_top_pkg;
       for (int k = 0; k < length; k++) words.push_back(vsm_gen_sample(k));
       truth_b   = vsm_gen_boundary();
       truth_cfo = vsm_gen_cfo();
+      transients.delete();
+      for (int k = 0;; k++) begin
+        tb_transient_t tr;
+        tr.cls = vsm_gen_transient_info(k, tr.start, tr.len, tr.level_db, tr.tau, tr.freq);
+        if (tr.cls < 0) break;
+        transients.push_back(tr);
+      end
     endfunction
   endclass
 
@@ -256,7 +298,8 @@ package tb_top_pkg;
     int book_idx[HIST];
     int cap_n_ran;
     bit cap_clip, cap_overrun;
-    int cap_n_timeout, cap_n_reject;
+    int cap_n_timeout, cap_n_reject, cap_n_edge;
+    int cap_n_rise;  // det_o rises the model predicts since the last arm
     int cap_det_rise_idx, cap_det_fall_idx, cap_cfo_idx, cap_freeze_idx, cap_sym_idx;
     int cap_n_ran_at_freeze;
     bit cap_clip_at_freeze, cap_overrun_at_freeze;
@@ -270,6 +313,8 @@ package tb_top_pkg;
     // totals over the run
     longint unsigned n_edges_checked;
     int n_overrun_seen;
+    longint unsigned n_det_rises_seen;  // rising edges of det_o on the pin
+    bit prev_det;
 
     function new(virtual tb_top_if vif);
       this.vif = vif;
@@ -282,6 +327,8 @@ package tb_top_pkg;
       cap_overrun = 0;
       cap_n_timeout = 0;
       cap_n_reject = 0;
+      cap_n_edge = 0;
+      cap_n_rise = 0;
       cap_det_rise_idx = -1;
       cap_det_fall_idx = -1;
       cap_cfo_idx = -1;
@@ -349,6 +396,7 @@ package tb_top_pkg;
       if ((events & VSM_EV_DET_RISE) != 0) begin
         cap_det_rise_idx = idx;
         cap_n_det_events++;
+        cap_n_rise++;
         schedule(cycle0 + CYC_DET, CH_DET_RISE);
       end
       if ((events & VSM_EV_DET_FALL) != 0) begin
@@ -358,6 +406,11 @@ package tb_top_pkg;
       end
       if ((events & VSM_EV_TIMEOUT) != 0 && cap_n_timeout < 255) cap_n_timeout++;
       if ((events & VSM_EV_REJECT) != 0 && cap_n_reject < 255) cap_n_reject++;
+      if ((events & VSM_EV_EDGE) != 0 && cap_n_edge < 255) cap_n_edge++;
+      // a rejection of either kind ends the fine search: det_o falls with it
+      if (((events & (VSM_EV_REJECT | VSM_EV_EDGE)) != 0) != ((events & VSM_EV_DET_FALL) != 0))
+        fail($sformatf(
+             "model events 0x%03x of index %0d: a rejection without det_o falling", events, idx));
       if ((events & VSM_EV_CFO) != 0) begin
         cap_cfo_idx = idx;
         cap_cfo = vsm_est_cfo();
@@ -508,6 +561,7 @@ package tb_top_pkg;
         prev_ro_valid = 0;
         prev_ro_last  = 0;
         prev_ro_data  = 0;
+        prev_det      = 0;
         return;
       end
       if (sched.exists(at)) begin
@@ -541,6 +595,8 @@ package tb_top_pkg;
       check_level("cfo_o", 5, int'(vif.cfo_o), exp_cfo, old_cfo, at);
       check_level("sym_start_o", 6, vif.sym_start_o, exp_sym, 0, at);
       if (vif.overrun_o) n_overrun_seen++;
+      if (vif.det_o && !prev_det) n_det_rises_seen++;
+      prev_det = vif.det_o;
       if (exp_sym && vif.sym_start_o) cap_n_sym_seen++;
       if ((change & CH_CFO) != 0 && vif.cfo_valid_o && int'(vif.cfo_o) == exp_cfo) begin
         cap_cfo_seen = 1;
@@ -723,6 +779,7 @@ package tb_top_pkg;
     longint unsigned thresh_set_edge;
     longint unsigned arm_rise_edge;
     int n_arms;
+    int n_pulse_strobes;  // strobes in the arm-pulse clock itself
     bit pulse_ro_next;
 
     function new(virtual tb_top_if vif, tb_event_sb sb, tb_predictor pred, tb_sample_driver smp,
@@ -794,19 +851,26 @@ package tb_top_pkg;
 
     // An arm with work in flight: arm_i rises at a random phase inside the clock
     // after edge rise_edge, so the arm pulse is seen at edge rise_edge +
-    // ARM_PULSE_SEEN. The model and the scoreboard are re-armed in the clock after
-    // the arm-pulse clock: everything up to that clock is still checked against
-    // the old capture. The caller keeps strobes ARM_KEEPOUT clocks before the rise.
-    // Returns the number of results cancelled; pulse_ro_next is ro_next_i in the
-    // arm-pulse clock.
-    task arm_at(int thresh, longint unsigned rise_edge, output int n_dropped);
+    // ARM_PULSE_SEEN. Strobes of the old capture may go on, from the caller's own
+    // process, up to the clock before the arm-pulse clock (frame cycle 0 of the last
+    // of them is then the arm-pulse clock). With pulse_strobe, this task drives the
+    // strobe of pulse_word in the arm-pulse clock itself: the first sample of the new
+    // capture, index 0 (specification, "Interface", the arm edge); else the first
+    // strobe of the new capture comes first_gap clocks after the pulse or later.
+    // The model and the scoreboard are re-armed in the clock after the arm-pulse
+    // clock: everything up to that clock is still checked against the old capture.
+    // Returns the number of results cancelled and the index of the pulse strobe (-1
+    // without one); pulse_ro_next is ro_next_i in the arm-pulse clock.
+    task arm_at(int thresh, longint unsigned rise_edge, bit pulse_strobe, int pulse_word,
+                int unsigned first_gap, output int n_dropped, output int pulse_idx);
       int unsigned phase = rng.phase_ps();
       longint unsigned start_edge = phase < CLK_HALF_PS ? rise_edge : rise_edge - 1;
+      longint unsigned pulse_edge = rise_edge + ARM_PULSE_SEEN;
+      pulse_idx = -1;
       @(negedge vif.clk);
       if (vif.arm_i) abort("bench: arm planned while arm_i is still high");
       set_thresh(thresh);
-      if (vif.edge_num > start_edge || (smp.any_strobe &&
-          rise_edge < smp.last_strobe_edge + ARM_KEEPOUT) || rise_edge < low_since + ARM_LOW_MIN ||
+      if (vif.edge_num > start_edge || rise_edge < low_since + ARM_LOW_MIN ||
           rise_edge < thresh_set_edge + THRESH_SETUP)
         abort($sformatf(
               "bench: arm_i cannot rise after edge %0d (now %0d, last strobe %0d)",
@@ -819,17 +883,43 @@ package tb_top_pkg;
       vif.arm_i = 1'b1;
       if (vif.edge_num != rise_edge)
         abort($sformatf("bench: arm_i rose after edge %0d, planned %0d", vif.edge_num, rise_edge));
-      arm_pulse_expected = rise_edge + ARM_PULSE_SEEN;
-      smp.earliest_edge  = rise_edge + ARM_KEEPOUT + 1;
+      arm_pulse_expected = pulse_edge;
       n_arms++;
       arm_rise_edge = rise_edge;
       release_later(rise_edge);
-      while (vif.edge_num < rise_edge + ARM_PULSE_SEEN - 1) @(negedge vif.clk);
-      pulse_ro_next = vif.ro_next_i;  // inside the arm-pulse clock
+      while (vif.edge_num < pulse_edge - 1) @(negedge vif.clk);
+      // inside the arm-pulse clock, after any strobe of the caller was driven or released
+      #(1);
+      pulse_ro_next = vif.ro_next_i;
+      if (smp.any_strobe && smp.last_strobe_edge >= pulse_edge)
+        abort($sformatf(
+              "bench: a strobe of the old capture at edge %0d, in or after the arm-pulse clock",
+              smp.last_strobe_edge
+              ));
+      if (pulse_strobe) begin
+        vif.smp_valid_i = 1'b1;
+        vif.smp_i_i = SAMPLE_W'(pulse_word);
+        vif.smp_q_i = SAMPLE_W'(pulse_word >> SAMPLE_W);
+      end
       @(negedge vif.clk);
+      if (pulse_strobe) begin
+        vif.smp_valid_i = 1'b0;
+        vif.smp_i_i = SAMPLE_W'(rng.next64());
+        vif.smp_q_i = SAMPLE_W'(rng.next64());
+      end
       sb.arm_abort_begin(rise_edge, n_dropped);
       vsm_est_arm(thresh);
       pred.restart();
+      if (pulse_strobe) begin
+        // sampled at the edge that ends the arm-pulse clock: the new capture's first
+        pulse_idx = pred.strobe(pulse_edge, pulse_word);
+        if (pulse_idx != 0)
+          fail($sformatf("model index %0d for the strobe in the arm-pulse clock", pulse_idx));
+        smp.any_strobe = 1;
+        smp.last_strobe_edge = pulse_edge;
+        smp.earliest_edge = pulse_edge + 1;
+        n_pulse_strobes++;
+      end else smp.earliest_edge = pulse_edge + (first_gap > 0 ? first_gap : 1);
     endtask
   endclass
 
@@ -838,7 +928,7 @@ package tb_top_pkg;
     int format_id;
     bit clip;
     bit overrun;
-    bit edge_max;
+    bit edge_rej;
     bit short_cap;
     int n_cap;
     int b_pos;
@@ -852,6 +942,7 @@ package tb_top_pkg;
     longint fmag;
     int n_timeout;
     int n_reject;
+    int n_edge;
     int check;
   } tb_header_t;
 
@@ -929,9 +1020,9 @@ package tb_top_pkg;
       end
       n_cap_book = sb.cap_n_ran_at_freeze < RING_DEPTH ? sb.cap_n_ran_at_freeze : RING_DEPTH;
       first_idx  = sb.cap_freeze_idx - n_cap_book + 1;
-      if (n_total != HDR_LEN + 3 * n_cap_book)
+      if (n_total != HDR_BYTES + 3 * n_cap_book)
         fail($sformatf(
-             "model stream length %0d, bench expects %0d", n_total, HDR_LEN + 3 * n_cap_book));
+             "model stream length %0d, bench expects %0d", n_total, HDR_BYTES + 3 * n_cap_book));
       @(negedge vif.clk);
       for (int k = 0; k < n_total; k++) begin
         bit last;
@@ -959,10 +1050,10 @@ package tb_top_pkg;
         fail($sformatf("readout byte %0d = 0x%02x, model 0x%02x", k, data, expected));
       if (last != (k == n_total - 1))
         fail($sformatf("ro_last_o = %0d on byte %0d of %0d", last, k, n_total));
-      if (k >= HDR_LEN) begin
-        int sample = (k - HDR_LEN) / 3;
+      if (k >= HDR_BYTES) begin
+        int sample = (k - HDR_BYTES) / 3;
         int word = sb.word_of(first_idx + sample);
-        int bench_byte = (word >> (8 * ((k - HDR_LEN) % 3))) & 8'hFF;
+        int bench_byte = (word >> (8 * ((k - HDR_BYTES) % 3))) & 8'hFF;
         if (expected != bench_byte)
           fail($sformatf(
                "model byte %0d (sample index %0d) = 0x%02x, the bench sent 0x%02x",
@@ -973,7 +1064,7 @@ package tb_top_pkg;
                ));
       end
       bytes.push_back(data);
-      if (k == HDR_LEN - 1) decode_header();
+      if (k == HDR_BYTES - 1) decode_header();
     endfunction
 
     // Take bytes 0 .. n_bytes-1 as read() does and stop at byte n_bytes in the given
@@ -1010,7 +1101,7 @@ package tb_top_pkg;
       header.format_id = bytes[0];
       header.clip = bytes[1][0];
       header.overrun = bytes[1][1];
-      header.edge_max = bytes[1][2];
+      header.edge_rej = bytes[1][2];
       header.short_cap = bytes[1][3];
       header.n_cap = {bytes[3], bytes[2]};
       header.b_pos = {bytes[5], bytes[4]};
@@ -1024,17 +1115,18 @@ package tb_top_pkg;
       header.fmag = {bytes[28], bytes[27], bytes[26], bytes[25]};
       header.n_timeout = bytes[29];
       header.n_reject = bytes[30];
-      header.check = bytes[31];
-      for (int k = 0; k < HDR_LEN - 1; k++) check_xor ^= bytes[k];
+      header.n_edge = bytes[31];
+      header.check = bytes[32];
+      for (int k = 0; k < HDR_BYTES - 1; k++) check_xor ^= bytes[k];
       header_valid = 1;
       $display(
           "  header: format 0x%02x flags clip %0d overrun %0d edge %0d short %0d, n_cap %0d, b_pos %0d, p_pos %0d",
-          header.format_id, header.clip, header.overrun, header.edge_max, header.short_cap,
+          header.format_id, header.clip, header.overrun, header.edge_rej, header.short_cap,
           header.n_cap, header.b_pos, header.p_pos);
       $display(
-          "          thc %0d thf %0d thr %0d cfo %0d, cmag %0d cr %0d fmag %0d, time-outs %0d rejects %0d, check 0x%02x",
+          "          thc %0d thf %0d thr %0d cfo %0d, cmag %0d cr %0d fmag %0d, time-outs %0d rejects %0d edges %0d, check 0x%02x",
           header.thc, header.thf, header.thr, header.cfo, header.cmag, header.cr, header.fmag,
-          header.n_timeout, header.n_reject, header.check);
+          header.n_timeout, header.n_reject, header.n_edge, header.check);
       check_header(check_xor);
     endfunction
 
@@ -1043,10 +1135,14 @@ package tb_top_pkg;
     function void check_header(logic [7:0] check_xor);
       int n_cap_book = sb.cap_n_ran_at_freeze < RING_DEPTH ? sb.cap_n_ran_at_freeze : RING_DEPTH;
       int first_idx = sb.cap_freeze_idx - n_cap_book + 1;
-      if (header.format_id != FORMAT_ID) fail($sformatf("header format 0x%02x", header.format_id));
+      if (header.format_id != HDR_FORMAT) fail($sformatf("header format 0x%02x", header.format_id));
       if (header.check != check_xor)
         fail($sformatf(
-             "header check byte 0x%02x, XOR of bytes 0..30 is 0x%02x", header.check, check_xor));
+             "header check byte 0x%02x, XOR of bytes 0..%0d is 0x%02x",
+             header.check,
+             HDR_BYTES - 2,
+             check_xor
+             ));
       if (header.n_cap != n_cap_book)
         fail($sformatf("header N_CAP %0d, the bench counts %0d", header.n_cap, n_cap_book));
       if (header.short_cap != (header.n_cap < RING_DEPTH))
@@ -1076,6 +1172,17 @@ package tb_top_pkg;
       if (header.n_reject != sb.cap_n_reject)
         fail($sformatf(
              "header rejection count %0d, model events %0d", header.n_reject, sb.cap_n_reject));
+      // the edge flag is sticky from the first edge rejection to the next arm; every
+      // rejection comes before the estimate, so the counts at the freeze are final
+      if (header.n_edge != sb.cap_n_edge)
+        fail($sformatf(
+             "header edge rejection count %0d, model events %0d", header.n_edge, sb.cap_n_edge));
+      if (header.edge_rej != (sb.cap_n_edge > 0))
+        fail($sformatf(
+             "header edge-rejection flag %0d, model counted %0d edge rejections",
+             header.edge_rej,
+             sb.cap_n_edge
+             ));
     endfunction
   endclass
 
@@ -1224,6 +1331,63 @@ package tb_top_pkg;
       return gen_short_only(name, cfo_of_name(name), FRAME_RMS, lead_in, tail);
     endfunction
 
+    // A train of count transients of class cls on receiver noise of rms per
+    // component, after lead_in samples of noise (cls VSM_TR_NONE: the same length of
+    // plain noise).
+    function tb_frame gen_transients(string name, int cls, int count, real rms, int lead_in);
+      tb_frame frame = new;
+      int length;
+      frame.name = name;
+      frame.kind = class_name(cls);
+      frame.rms = rms;
+      frame.lead_in = lead_in;
+      length = vsm_gen_transients(vsm_seed(name), cls, count, rms, lead_in);
+      if (length <= 0) abort($sformatf("model generated no transient train for %s", name));
+      frame.fetch(length);
+      if (frame.truth_b != -1)
+        abort($sformatf(
+              "model reports a boundary %0d for the transient train %s", frame.truth_b, name));
+      if (cls != VSM_TR_NONE && frame.transients.size() != count)
+        abort($sformatf(
+              "model reports %0d transients in %s, %0d asked for",
+              frame.transients.size(),
+              name,
+              count
+              ));
+      foreach (frame.transients[k])
+      if (frame.transients[k].cls != cls)
+        abort($sformatf("transient %0d of %s is of class %0d", k, name, frame.transients[k].cls));
+      return frame;
+    endfunction
+
+    // A frame whose short section starts gap samples after the last sample of one
+    // transient of class cls.
+    function tb_frame gen_frame_after(string name, real cfo, real rms, int lead_in, int n_taps,
+                                      int cls, int gap, int thresh);
+      tb_frame frame = new;
+      int length;
+      frame.name = name;
+      frame.kind = "frame";
+      frame.cfo_set = cfo;
+      frame.rms = rms;
+      frame.lead_in = lead_in;
+      frame.n_taps = n_taps;
+      frame.gap = gap;
+      length = vsm_gen_frame_after(vsm_seed(name), SNR_DB, cfo, rms, lead_in, N_PAYLOAD, n_taps,
+                                   cls, gap);
+      if (length <= 0) abort($sformatf("model generated no frame for %s", name));
+      frame.fetch(length);
+      if (frame.transients.size() != 1 || frame.transients[0].cls != cls)
+        abort($sformatf(
+              "model reports %0d transients before the frame %s, one of class %0d asked for",
+              frame.transients.size(),
+              name,
+              cls
+              ));
+      frame.score_found = 1'(vsm_score(thresh, frame.score_b, frame.score_cfo));
+      return frame;
+    endfunction
+
     function tb_frame gen_noise(string name, real rms, int length);
       tb_frame frame = new;
       frame.name = name;
@@ -1302,9 +1466,13 @@ package tb_top_pkg;
       host.complete = 0;
     endtask
 
-    // Arm with work in flight, arm_i rising in the clock after edge rise_edge.
-    task arm_abort(int thresh, longint unsigned rise_edge, output int n_dropped);
-      arm_drv.arm_at(thresh, rise_edge, n_dropped);
+    // Arm with work in flight, arm_i rising in the clock after edge rise_edge; with
+    // pulse_strobe, pulse_word is strobed in the arm-pulse clock as index 0.
+    task arm_abort(int thresh, longint unsigned rise_edge, output int n_dropped,
+                   input bit pulse_strobe = 0, input int pulse_word = 0,
+                   input int unsigned first_gap = ARM_KEEPOUT + 1 - ARM_PULSE_SEEN);
+      int pulse_idx;
+      arm_drv.arm_at(thresh, rise_edge, pulse_strobe, pulse_word, first_gap, n_dropped, pulse_idx);
       stream_idx0 = 0;
       host.header_valid = 0;
       host.complete = 0;
@@ -1458,903 +1626,6 @@ package tb_top_pkg;
       else line = {line, " | scorer: none"};
       $display("%s", line);
     endfunction
-  endclass
-
-  // ---------------------------------------------------------------- arm test plan
-  // Where the arm test aborts a capture with work in flight.
-  typedef enum int {
-    AB_SEARCH,         // receiver noise before the preamble, frames running
-    AB_MAXSEARCH,      // on the plateau of the coarse metric
-    AB_MAX_DECISION,   // in cycle 35 .. 47 of the result that ends MAXSEARCH (from 37
-                       // on, its restart of the sums is pending in the scheduler)
-    AB_FINE_BEFORE,    // fine sums running, before the candidate window
-    AB_FINE_INSIDE,    // inside the candidate window
-    AB_FINE_DECISION,  // in cycle 35 of E, the clock of the window-end decision
-    AB_ESTIMATE,       // between the result of E and cfo_valid_o (cycles 36 .. 69 of E)
-    AB_POST,           // writing the samples after the estimate
-    AB_POST_LAST       // after sample F - 1, before F is written
-  } abort_point_e;
-
-  // How the arm test ends a complete capture.
-  typedef enum int {
-    END_FROZEN,  // frozen, no byte taken, samples still paced
-    END_PART,    // mid-readout, in a phase of the handshake
-    END_FULL,    // after the whole readout
-    END_NONE     // the last capture: read out, no arm
-  } end_point_e;
-
-  typedef struct {
-    abort_point_e point;
-    int cycle;  // frame cycle of the reference sample in the arm-pulse clock; -1: random
-  } abort_plan_t;
-
-  // ---------------------------------------------------------------- tests
-  class tb_tests;
-    tb_env env;
-    int thresh_default = 128;  // |P| > R / 2
-    int n_parts_planned, n_parts_run;
-
-    function new(tb_env env);
-      this.env = env;
-    endfunction
-
-    function void part_done(string what);
-      n_parts_run++;
-      $display("-- done: %s (errors so far: %0d)", what, n_errors);
-    endfunction
-
-    // Both exact and intended: the capture produced an estimate and a frozen ring.
-    function void expect_capture(string what, bit need_readout);
-      if (env.sb.cap_cfo_idx < 0) fail($sformatf("%s: no estimate (cfo_valid_o)", what));
-      else if (!env.sb.cap_cfo_seen) fail($sformatf("%s: cfo_valid_o not seen", what));
-      if (env.sb.cap_freeze_idx < 0) fail($sformatf("%s: no freeze", what));
-      else if (!env.sb.cap_frozen_seen) fail($sformatf("%s: frozen_o not seen", what));
-      if (need_readout && !env.host.complete) fail($sformatf("%s: readout incomplete", what));
-    endfunction
-
-    function void expect_accuracy(tb_frame frame, string what);
-      bit  detected;
-      int  b_err;
-      real cfo_err;
-      env.report(frame, env.stream_idx0, what, detected, b_err, cfo_err);
-      if (!detected) return;
-      if (b_err > 8 || b_err < -8)
-        fail($sformatf("%s %s: boundary %s samples from truth", what, frame.name, int_text(b_err)));
-      if (abs_real(cfo_err) > 0.02)
-        fail($sformatf("%s %s: offset %s spacings from truth", what, frame.name, sp_text(cfo_err)));
-    endfunction
-
-    // ------------------------------------------------------------ e2e
-    task test_e2e();
-      string names[$];
-      env.read_names("top_e2e.txt");
-      names = env.case_names;
-      if (names.size() < 10) abort("e2e needs at least ten seed names");
-      n_parts_planned = names.size();
-      foreach (names[k]) begin
-        string name = names[k];
-        int thresh = 112 + 8 * int'(vsm_seed({name, "/thresh"}) % 5);
-        real cfo = env.cfo_of_name(name);
-        gap_mode_e gaps = env.has_tag(name, "-gaps") ? GAP_RANDOM : GAP_EXACT;
-        ro_mode_e mode = ro_mode_e'(k % 3);
-        tb_frame frame = env.gen_frame(
-            name, cfo, FRAME_RMS, env.lead_in_of(name), env.taps_of(name), thresh
-        );
-        $display("e2e %s: offset %s sp, lead-in %0d, %0d taps, thresh %0d, %s, readout %s", name,
-                 sp_text(cfo), frame.lead_in, frame.n_taps, thresh, gaps.name(), mode.name());
-        env.capture(frame, thresh, gaps, mode);
-        expect_capture({"e2e ", name}, 1);
-        expect_accuracy(frame, "e2e");
-        part_done(name);
-      end
-    endtask
-
-    // ------------------------------------------------------------ corners
-    task corner_frame(string name, gap_mode_e gaps, ro_mode_e mode, real rms = FRAME_RMS,
-                      bit accuracy = 1);
-      tb_frame frame = env.gen_frame(
-          name, env.cfo_of_name(name), rms, env.lead_in_of(name), env.taps_of(name), thresh_default
-      );
-      env.capture(frame, thresh_default, gaps, mode);
-      expect_capture(name, 1);
-      if (accuracy) expect_accuracy(frame, "corner");
-      else begin
-        bit  detected;
-        int  b_err;
-        real cfo_err;
-        env.report(frame, env.stream_idx0, "corner", detected, b_err, cfo_err);
-      end
-    endtask
-
-    task test_corners();
-      int n_sent;
-      tb_frame frame, second, tone, noise;
-      env.read_names("top_corners.txt");
-      n_parts_planned = 11;  // the part_done calls below
-
-      // An offset near half a spacing: the raw fine angle wraps, the coarse
-      // rotation must resolve it.
-      corner_frame(env.find_name("corner-half-plus-0p49"), GAP_EXACT, RO_FAST);
-      corner_frame(env.find_name("corner-half-minus-0p49"), GAP_EXACT, RO_FAST);
-      corner_frame(env.find_name("corner-half-plus-0p50"), GAP_RANDOM, RO_FAST);
-      part_done("offset near half a spacing");
-
-      // The coarse angle near +-pi: 64 f close to half a cycle.
-      corner_frame(env.find_name("corner-wrap-plus-3p90"), GAP_EXACT, RO_FAST);
-      corner_frame(env.find_name("corner-wrap-minus-3p90"), GAP_EXACT, RO_FAST);
-      part_done("coarse angle near +-pi");
-
-      // Strobes at 15 clocks (discarded, overrun_o) and at 17 during the capture.
-      corner_frame(env.find_name("corner-early-strobes"), GAP_EARLY, RO_IRREGULAR);
-      if (env.pred.n_early == 0) fail("early-strobe corner sent no early strobe");
-      if (!env.host.header.overrun) fail("early-strobe corner: header overrun flag not set");
-      part_done("strobes at 15 and 17 clocks");
-
-      // A full-scale frame: clip_o and the header flag; the samples are still used.
-      corner_frame(env.find_name("corner-full-scale"), GAP_EXACT, RO_FAST, 1400.0, 0);
-      if (!env.host.header.clip) fail("full-scale corner: header clip flag not set");
-      part_done("full-scale frame");
-
-      // clip_o on each rail alone, in cycle 0 of the sample: I = 2047, I = -2048,
-      // Q = 2047, Q = -2048 (the other component small).
-      foreach (CLIP_RAILS[rail]) begin
-        frame = new;
-        frame.name = $sformatf("clip-rail-%0d", rail);
-        frame.kind = "rail";
-        for (int k = 0; k < 40; k++) begin
-          frame.words.push_back(k == 20 ? CLIP_RAILS[rail] : 32'h003_005);
-        end
-        env.arm(thresh_default);
-        env.streaming = 1;
-        env.stream(frame, GAP_EXACT, STOP_NONE, 0, -1, 3, n_sent);
-        env.streaming = 0;
-        env.wait_settled();
-        if (!env.sb.cap_clip || !env.vif.clip_o)
-          fail($sformatf(
-               "rail %0d: full-scale sample 0x%06x did not set clip_o", rail, CLIP_RAILS[rail]));
-      end
-      part_done("full scale on each rail");
-
-      // A frame arriving during readout: not detected, the readout intact.
-      frame  = env.gen_named("corner-readout-first", 600, 2, thresh_default);
-      second = env.gen_named("corner-readout-second", 300, 3, thresh_default);
-      env.arm(thresh_default);
-      env.streaming = 1;
-      env.stream(frame, GAP_EXACT, STOP_FROZEN, 0, -1, 2, n_sent);
-      begin
-        longint unsigned ran_before = n_ran;
-        int det_before = env.sb.cap_n_det_events;
-        fork
-          begin
-            env.stream(second, GAP_EXACT, STOP_NONE, 0, -1, 3, n_sent);
-            env.streaming = 0;
-          end
-          env.host.read(RO_SLOW);
-        join
-        env.wait_settled();
-        if (n_ran != ran_before) fail("a frame ran while the ring was frozen");
-        if (env.sb.cap_n_det_events != det_before) fail("a detection event while frozen");
-        expect_capture("frame during readout", 1);
-      end
-      part_done("frame arriving during readout");
-
-      // Arm mid-readout: ro_valid_o falls without ro_last_o; the next capture works.
-      frame = env.gen_named("corner-arm-mid-readout", 500, 2, thresh_default);
-      env.arm(thresh_default);
-      env.streaming = 1;
-      env.stream(frame, GAP_EXACT, STOP_FROZEN, 0, -1, 2, n_sent);
-      env.streaming = 0;
-      env.host.read(RO_FAST, 100);
-      if (env.host.bytes.size() != 100) fail("arm mid-readout: the host read too few bytes");
-      corner_frame(env.find_name("corner-after-arm"), GAP_EXACT, RO_FAST);
-      part_done("arm mid-readout");
-
-      // A search time-out: a tone holds the compare; the count shows in the header
-      // of the frame that follows.
-      tone = env.gen_tone("tone", env.cfo_of_name(env.find_name("corner-timeout-tone")), FRAME_RMS,
-                          1000);
-      noise = env.gen_noise(env.find_name("corner-timeout-noise"), NOISE_RMS, 2500);
-      frame = env.gen_named("corner-timeout-frame", 600, 2, thresh_default);
-      env.arm(thresh_default);
-      env.streaming = 1;
-      env.stream(tone, GAP_EXACT, STOP_NONE, 0, -1, 3, n_sent);
-      env.stream(noise, GAP_EXACT, STOP_NONE, 0, -1, 3, n_sent);
-      fork
-        begin
-          env.stream(frame, GAP_EXACT, STOP_NONE, 0, -1, 3, n_sent);
-          env.streaming = 0;
-        end
-        begin
-          bit frozen;
-          env.wait_frozen(frozen);
-          if (frozen) env.host.read(RO_FAST);
-        end
-      join
-      env.wait_settled();
-      expect_capture("search time-out", 1);
-      expect_accuracy(frame, "corner");
-      if (env.sb.cap_n_timeout < 1) fail("time-out corner: the model counted no search time-out");
-      if (env.host.header.n_timeout < 1) fail("time-out corner: header shows no time-out");
-      part_done("search time-out");
-
-      // A fine rejection: the short section alone, then a real frame.
-      frame  = env.gen_named_short("corner-reject-short", 500, 2500);
-      second = env.gen_named("corner-reject-frame", 600, 2, thresh_default);
-      env.arm(thresh_default);
-      env.streaming = 1;
-      env.stream(frame, GAP_EXACT, STOP_NONE, 0, -1, 3, n_sent);
-      fork
-        begin
-          env.stream(second, GAP_EXACT, STOP_NONE, 0, -1, 3, n_sent);
-          env.streaming = 0;
-        end
-        begin
-          bit frozen;
-          env.wait_frozen(frozen);
-          if (frozen) env.host.read(RO_FAST);
-        end
-      join
-      env.wait_settled();
-      expect_capture("fine rejection", 1);
-      expect_accuracy(second, "corner");
-      if (env.sb.cap_n_reject != 1)
-        fail($sformatf("rejection corner: %0d fine rejections, expected 1", env.sb.cap_n_reject));
-      if (env.host.header.n_reject != 1) fail("rejection corner: header rejection count is not 1");
-      part_done("fine rejection");
-
-      // All-zero input for a long time never triggers.
-      frame = new;
-      frame.name = "all-zero";
-      frame.kind = "zero";
-      for (int k = 0; k < 20000; k++) frame.words.push_back(0);
-      env.arm(thresh_default);
-      env.streaming = 1;
-      env.stream(frame, GAP_EXACT, STOP_NONE, 0, -1, 3, n_sent);
-      env.streaming = 0;
-      env.wait_settled();
-      if (env.sb.cap_n_det_events != 0 || env.sb.cap_n_timeout != 0)
-        fail("all-zero input triggered the detector");
-      if (vsm_est_state() != int'(ST_SEARCH)) fail("all-zero input left SEARCH");
-      part_done("all-zero input");
-
-      // Reset in operation: rst_n low mid-capture, then a normal capture.
-      frame = env.gen_named("corner-reset-mid-capture", 400, 2, thresh_default);
-      env.arm(thresh_default);
-      env.streaming = 1;
-      env.stream(frame, GAP_EXACT, STOP_FINE, 0, -1, 3, n_sent);
-      env.streaming = 0;
-      if (vsm_est_state() != int'(ST_FINE)) fail("reset corner: the capture did not reach FINE");
-      repeat (env.rng.range(2, 30)) @(negedge env.vif.clk);
-      env.reset_dut(env.rng.range(3, 12));
-      // a few samples before the arm: counted, nothing runs
-      noise = env.gen_noise(env.find_name("corner-idle-after-reset"), NOISE_RMS, 40);
-      env.stream(noise, GAP_EXACT, STOP_NONE, 0, -1, 3, n_sent);
-      env.wait_settled();
-      corner_frame(env.find_name("corner-after-reset"), GAP_EXACT, RO_FAST);
-      part_done("reset in operation");
-    endtask
-
-    // ------------------------------------------------------------ stream
-    task test_stream();
-      localparam int unsigned N_TOTAL = 1_000_000;
-      localparam int unsigned NOISE_CHUNK = 50_000;
-      string names[$];
-      string frame_names[$];
-      string noise_base;
-      tb_frame segment;
-      tb_frame last_frame;
-      int last_frame_idx0 = 0;
-      int n_sent_total = 0;
-      int n_frames_sent = 0;
-      int n_freezes = 0;
-      int n_rearms = 0;
-      int chunk = 0;
-      int spacing;
-      bit readout_started = 0;
-      bit readout_running = 0;
-      bit first_readout_complete = 0;
-      bit detected;
-      int b_err;
-      real cfo_err;
-      env.read_names("top_stream.txt");
-      names = env.case_names;
-      foreach (names[k])
-        if (names[k].len() > 13 && names[k].substr(0, 12) == "stream-frame-")
-          frame_names.push_back(names[k]);
-      noise_base = env.find_name("stream-noise");
-      if (frame_names.size() == 0) abort("stream: no frame names");
-      n_parts_planned = 1;
-      spacing = N_TOTAL / (frame_names.size() + 1);
-      env.arm(thresh_default);
-      env.streaming = 1;
-      while (n_sent_total < N_TOTAL) begin
-        bit is_frame = n_frames_sent < frame_names.size() &&
-            n_sent_total >= spacing * (n_frames_sent + 1);
-        if (is_frame) begin
-          string name = frame_names[n_frames_sent];
-          segment = env.gen_frame(
-              name,
-              env.cfo_of_name(
-                  name
-              ),
-              FRAME_RMS,
-              env.lead_in_of(
-                  name
-              ),
-              env.taps_of(
-                  name
-              ),
-              thresh_default
-          );
-          last_frame = segment;
-          n_frames_sent++;
-          $display("stream: frame %s from sample %0d, offset %s sp", name, n_sent_total, sp_text(
-                   segment.cfo_set));
-        end else begin
-          int length = N_TOTAL - n_sent_total;
-          if (length > NOISE_CHUNK) length = NOISE_CHUNK;
-          segment = env.gen_noise($sformatf("%s-%0d", noise_base, chunk), NOISE_RMS, length);
-          chunk++;
-        end
-        for (int k = 0; k < segment.words.size() && n_sent_total < N_TOTAL; k++) begin
-          int idx;
-          env.smp.send(segment.words[k], CLKS_PER_SAMPLE, idx);
-          if (idx < 0) fail($sformatf("stream: strobe %0d discarded", n_sent_total));
-          if (is_frame && k == 0) last_frame_idx0 = idx;
-          n_sent_total++;
-          // Frozen and every event of the samples sent is out: leave the capture.
-          if (env.sb.cap_freeze_idx >= 0 && env.vif.frozen_o && !readout_running &&
-              env.sb.settle_edge <= env.smp.last_strobe_edge + ARM_KEEPOUT) begin
-            if (!readout_started) begin
-              // the first capture is read out while the samples keep coming
-              readout_started = 1;
-              readout_running = 1;
-              fork
-                begin
-                  env.host.read(RO_FAST);
-                  first_readout_complete = env.host.complete;
-                  readout_running = 0;
-                end
-              join_none
-            end else begin
-              n_freezes++;
-              n_rearms++;
-              if (last_frame != null)
-                env.report(last_frame, last_frame_idx0, "stream", detected, b_err, cfo_err);
-              env.arm(thresh_default);
-            end
-          end
-        end
-      end
-      env.streaming = 0;
-      env.wait_settled();
-      if (env.sb.cap_freeze_idx >= 0) n_freezes++;
-      $display("stream: samples: %0d, strobes %0d, accepted %0d, early %0d, re-arms %0d",
-               n_sent_total, env.pred.n_strobes, env.pred.n_accepted, env.pred.n_early, n_rearms);
-      $display("stream: %0d gaps other than %0d clocks (the re-arms), the longest %0d clocks",
-               env.smp.n_other_gaps, CLKS_PER_SAMPLE, env.smp.max_gap);
-      $display("stream: results compared %0d, frames run %0d, captures %0d for %0d frames",
-               n_results, n_ran - n_ran_cancelled, n_freezes, frame_names.size());
-      if (env.pred.n_accepted != N_TOTAL || env.pred.n_early != 0 || env.sb.n_overrun_seen != 0 ||
-          n_results != n_ran - n_ran_cancelled)
-        fail("stream: a sample was dropped");
-      else $display("drops: 0");
-      if (n_freezes < frame_names.size()) fail("stream: a frame was not captured");
-      if (!first_readout_complete) fail("stream: the first readout did not complete");
-      part_done("stream");
-    endtask
-
-    // ------------------------------------------------------------ targets
-    task test_targets();
-      localparam int unsigned N_FRAMES = 200;
-      localparam int unsigned TIMING_TOL = 8;
-      localparam real CFO_TOL = 0.02;
-      localparam int unsigned TIMING_NEEDED = 190;  // 95 % of 200
-      string prefix;
-      string misses [$];
-      int n_detected = 0, n_timing_ok = 0, n_cfo_ok = 0, n_cfo_bad = 0;
-      int n_score_found = 0, n_score_timing_ok = 0, n_score_cfo_ok = 0;
-      int n_same_b = 0, n_both = 0;
-      real sum_abs_diff_cfo = 0.0;
-      real sum_abs_b = 0.0, sum_abs_cfo = 0.0, max_abs_cfo = 0.0;
-      real score_sum_abs_b = 0.0, score_sum_abs_cfo = 0.0, score_max_abs_cfo = 0.0;
-      env.read_names("top_targets.txt");
-      prefix = env.case_names[0];
-      n_parts_planned = N_FRAMES;
-      for (int n = 0; n < N_FRAMES; n++) begin
-        string name = $sformatf("%s-%03d", prefix, n);
-        real cfo = -3.5 + 7.0 * real'(vsm_seed({name, "/cfo"})) / 4294967296.0;
-        tb_frame frame = env.gen_frame(
-            name, cfo, FRAME_RMS, env.lead_in_of(name), env.taps_of(name), thresh_default
-        );
-        bit detected;
-        int b_err;
-        real cfo_err;
-        string reason = "";
-        // the first capture is read out; the others stop at the symbol start
-        env.capture(frame, thresh_default, GAP_EXACT, RO_FAST, n == 0,
-                    n == 0 ? STOP_NONE : STOP_SYM);
-        env.report(frame, env.stream_idx0, "target", detected, b_err, cfo_err);
-        if (detected && !env.sb.cap_cfo_seen) fail($sformatf("%s: cfo_valid_o not seen", name));
-        if (!detected) reason = "no estimate";
-        else begin
-          n_detected++;
-          sum_abs_b += real'(b_err < 0 ? -b_err : b_err);
-          sum_abs_cfo += abs_real(cfo_err);
-          if (abs_real(cfo_err) > max_abs_cfo) max_abs_cfo = abs_real(cfo_err);
-          if (b_err <= int'(TIMING_TOL) && b_err >= -int'(TIMING_TOL)) n_timing_ok++;
-          else reason = $sformatf("timing %s samples", int_text(b_err));
-          if (abs_real(cfo_err) <= CFO_TOL) n_cfo_ok++;
-          else begin
-            n_cfo_bad++;
-            reason = {
-              reason, reason.len() > 0 ? ", " : "", $sformatf("offset %s sp", sp_text(cfo_err))
-            };
-          end
-        end
-        if (reason.len() > 0)
-          misses.push_back($sformatf(
-                           "%s truth B %0d cfo %s, estimate B %0d cfo %s: %s",
-                           name,
-                           frame.truth_b,
-                           sp_text(
-                               frame.truth_cfo
-                           ),
-                           detected ? frame.truth_b + b_err : -1,
-                           sp_text(
-                               detected ? frame.truth_cfo + cfo_err : 0.0
-                           ),
-                           reason
-                           ));
-        if (frame.score_found && detected) begin
-          if (int'(frame.score_b) == frame.truth_b + b_err) n_same_b++;
-          sum_abs_diff_cfo += abs_real(frame.score_cfo - (frame.truth_cfo + cfo_err));
-          n_both++;
-        end
-        if (frame.score_found) begin
-          int  score_b_err = int'(frame.score_b) - frame.truth_b;
-          real score_cfo_err = abs_real(frame.score_cfo - frame.truth_cfo);
-          n_score_found++;
-          score_sum_abs_b += real'(score_b_err < 0 ? -score_b_err : score_b_err);
-          score_sum_abs_cfo += score_cfo_err;
-          if (score_cfo_err > score_max_abs_cfo) score_max_abs_cfo = score_cfo_err;
-          if (score_b_err <= int'(TIMING_TOL) && score_b_err >= -int'(TIMING_TOL))
-            n_score_timing_ok++;
-          if (score_cfo_err <= CFO_TOL) n_score_cfo_ok++;
-        end
-        part_done(name);
-      end
-      $display(
-          "targets: %0d frames, %0d with an estimate, %0d within %0d samples, %0d within %.2f sp",
-          N_FRAMES, n_detected, n_timing_ok, TIMING_TOL, n_cfo_ok, CFO_TOL);
-      if (n_detected > 0)
-        $display(
-            "targets: block mean |B err| %.2f samples, mean |cfo err| %.5f sp, max %.5f sp",
-            sum_abs_b / n_detected,
-            sum_abs_cfo / n_detected,
-            max_abs_cfo
-        );
-      $display("targets: scorer %0d found, %0d within %0d samples, %0d within %.2f sp",
-               n_score_found, n_score_timing_ok, TIMING_TOL, n_score_cfo_ok, CFO_TOL);
-      if (n_score_found > 0)
-        $display(
-            "targets: scorer mean |B err| %.2f samples, mean |cfo err| %.5f sp, max %.5f sp",
-            score_sum_abs_b / n_score_found,
-            score_sum_abs_cfo / n_score_found,
-            score_max_abs_cfo
-        );
-      if (n_both > 0)
-        $display(
-            "targets: block and scorer: same boundary in %0d of %0d, mean |cfo diff| %.6f sp",
-            n_same_b,
-            n_both,
-            sum_abs_diff_cfo / n_both
-        );
-      $display("targets: misses (%0d):", misses.size());
-      foreach (misses[k]) $display("  miss %s", misses[k]);
-      if (n_timing_ok < TIMING_NEEDED)
-        fail($sformatf(
-             "target missed: %0d of %0d frames within %0d samples, %0d needed",
-             n_timing_ok,
-             N_FRAMES,
-             TIMING_TOL,
-             TIMING_NEEDED
-             ));
-      if (n_cfo_bad > 0)
-        fail($sformatf(
-             "target missed: %0d estimates off by more than %.2f spacings", n_cfo_bad, CFO_TOL));
-    endtask
-
-    // ------------------------------------------------------------ arm
-    // The current capture of the arm test, per index: the strobe edge, the model's
-    // detector state after the push and the model's events.
-    longint unsigned trk_edge[$];
-    int trk_state[$];
-    int trk_events[$];
-    bit pacing_busy;
-
-    // what the arms hit
-    int arm_n_state[int];  // arms per detector state in the arm-pulse clock
-    bit arm_search_cycle[int];  // SEARCH arms per frame cycle of the last frame
-    int arm_n_fine_before, arm_n_fine_inside;
-    int arm_n_frozen_idle, arm_n_mid_readout, arm_n_next_high, arm_n_after_full;
-    int arm_n_full_readouts, arm_n_complete;
-
-    function int thresh_of(string name);
-      return 112 + 8 * int'(vsm_seed({name, "/thresh"}) % 5);
-    endfunction
-
-    function void track_clear();
-      trk_edge.delete();
-      trk_state.delete();
-      trk_events.delete();
-    endfunction
-
-    // One sample at 16 clocks, recorded with the model's state and events after it.
-    task send_tracked(int word, output int idx);
-      env.smp.send(word, CLKS_PER_SAMPLE, idx);
-      if (idx == STROBE_CANCELLED) return;
-      if (idx < 0) begin
-        fail("arm test: a strobe at 16 clocks was discarded");
-        return;
-      end
-      if (idx != trk_edge.size()) abort("bench: arm test index bookkeeping");
-      trk_edge.push_back(env.smp.last_strobe_edge);
-      trk_state.push_back(vsm_est_state());
-      trk_events.push_back(vsm_est_events(idx));
-    endtask
-
-    // The detector state in the clock seen at edge pulse_edge, from the model's
-    // decisions and the latencies of the specification: a decision on result(n) is
-    // made in cycle 35 of n and holds from cycle 36; ESTIMATE lasts from cycle 36 of
-    // E to cycle 69; the ring is frozen from cycle 5 of F.
-    function int state_at_pulse(longint unsigned pulse_edge);
-      int e_idx = -1;
-      for (int n = 0; n < trk_edge.size(); n++) begin
-        if ((trk_events[n] & VSM_EV_FREEZE) != 0 && pulse_edge >= trk_edge[n] + 1 + CYC_FREEZE)
-          return int'(ST_FROZEN);
-        if ((trk_events[n] & VSM_EV_CFO) != 0) e_idx = n;
-      end
-      if (e_idx >= 0) begin
-        if (pulse_edge >= trk_edge[e_idx] + 1 + CYC_CFO) return int'(ST_POST);
-        if (pulse_edge >= trk_edge[e_idx] + 1 + CYC_DET) return int'(ST_ESTIMATE);
-      end
-      for (int n = trk_edge.size() - 1; n >= 0; n--)
-      if (trk_edge[n] + 1 + CYC_DET <= pulse_edge) return trk_state[n];
-      return int'(ST_SEARCH);
-    endfunction
-
-    function string state_name(int state);
-      vs_state_e named = vs_state_e'(state);
-      return named.name();
-    endfunction
-
-    // Stream the frame until the planned point, then arm with the next capture's
-    // threshold so that the arm pulse lands in the planned frame cycle.
-    task arm_run_abort(int n, string name, abort_plan_t plan, int next_thresh);
-      tb_frame frame = env.gen_frame(
-          name,
-          env.cfo_of_name(
-              name
-          ),
-          FRAME_RMS,
-          env.lead_in_of(
-              name
-          ),
-          env.taps_of(
-              name
-          ),
-          thresh_of(
-              name)
-      );
-      int idx = -1;
-      int ws = -1;
-      int e_plan = -1;
-      int ms_first = -1;
-      int ms_len = env.rng.range(2, 60);
-      int target = -1;
-      int ref_idx = -1;
-      int cycle = plan.cycle;
-      int want, state, last, last_cycle, n_dropped;
-      bit stop = 0;
-      longint unsigned rise_edge, pulse_edge;
-      track_clear();
-      if (plan.point == AB_SEARCH) target = env.rng.range(70, frame.lead_in - 40);
-      for (int k = 0; k < frame.words.size() && !stop; k++) begin
-        int events;
-        send_tracked(frame.words[k], idx);
-        if (idx < 0) break;
-        events = trk_events[idx];
-        if ((events & VSM_EV_DET_RISE) != 0) begin
-          ws = vsm_est_peak() + int'(VS_CFG_DEFAULT.fine_cand_start);
-          e_plan = ws + int'(VS_CFG_DEFAULT.fine_cand_len) - 1;
-          if (plan.point == AB_FINE_BEFORE) target = env.rng.range(idx + 2, ws - 3);
-          if (plan.point == AB_FINE_INSIDE) target = env.rng.range(ws + 2, e_plan - 2);
-          if (plan.point == AB_FINE_DECISION) target = e_plan;
-        end
-        if ((events & VSM_EV_CFO) != 0) begin
-          if (plan.point == AB_POST) target = env.rng.range(idx + 3, vsm_est_last() - 2);
-          if (plan.point == AB_POST_LAST) target = vsm_est_last() - 1;
-        end
-        case (plan.point)
-          AB_MAXSEARCH: begin
-            if (trk_state[idx] == int'(ST_MAXSEARCH) && ms_first < 0) ms_first = idx;
-            stop = ms_first >= 0 &&
-                (idx - ms_first >= ms_len || trk_state[idx] != int'(ST_MAXSEARCH));
-          end
-          AB_MAX_DECISION: stop = (events & VSM_EV_DET_RISE) != 0;
-          AB_ESTIMATE: stop = (events & VSM_EV_CFO) != 0;
-          default: stop = target >= 0 && idx == target;
-        endcase
-        if (stop) ref_idx = idx;
-      end
-      if (!stop) begin
-        fail($sformatf("arm test %s: the frame never reached %s", name, plan.point.name()));
-        env.wait_settled();
-        env.arm(next_thresh);
-        return;
-      end
-      if (cycle < 0)
-        cycle = plan.point == AB_ESTIMATE ? env.rng.range(37, 68) : env.rng.range(11, 35);
-      // the pulse is seen at edge trk_edge + 1 + cycle = rise_edge + ARM_PULSE_SEEN
-      rise_edge = trk_edge[ref_idx] + 1 + cycle - ARM_PULSE_SEEN;
-      // after a decision the frames keep running up to the keep-out before the rise
-      if (plan.point inside {AB_MAX_DECISION, AB_FINE_DECISION, AB_ESTIMATE})
-        for (
-            int k = ref_idx + 1;
-            k < frame.words.size() &&
-            env.smp.last_strobe_edge + CLKS_PER_SAMPLE + ARM_KEEPOUT <= rise_edge;
-            k++
-        ) begin
-          send_tracked(frame.words[k], idx);
-        end
-      pulse_edge = rise_edge + ARM_PULSE_SEEN;
-      last = trk_edge.size() - 1;
-      last_cycle = int'(pulse_edge - trk_edge[last] - 1);
-      state = state_at_pulse(pulse_edge);
-      case (plan.point)
-        AB_SEARCH: want = int'(ST_SEARCH);
-        AB_MAXSEARCH: want = int'(ST_MAXSEARCH);
-        AB_MAX_DECISION: want = cycle >= int'(CYC_DET) ? int'(ST_FINE) : int'(ST_MAXSEARCH);
-        AB_FINE_BEFORE, AB_FINE_INSIDE, AB_FINE_DECISION: want = int'(ST_FINE);
-        AB_ESTIMATE: want = int'(ST_ESTIMATE);
-        default: want = int'(ST_POST);
-      endcase
-      env.arm_abort(next_thresh, rise_edge, n_dropped);
-      $display(
-          "arm %0d: %s aborted at %s: pulse in cycle %0d of index %0d, last strobe index %0d in its cycle %0d, state %s, %0d results cancelled",
-          n, name, plan.point.name(), cycle, ref_idx, last, last_cycle, state_name(state),
-          n_dropped);
-      if (state != want)
-        fail($sformatf(
-             "arm test %s: the arm pulse landed in %s, planned %s",
-             name,
-             state_name(
-                 state
-             ),
-             state_name(
-                 want
-             )
-             ));
-      if (arm_n_state.exists(state)) arm_n_state[state]++;
-      else arm_n_state[state] = 1;
-      if (state == int'(ST_SEARCH)) arm_search_cycle[last_cycle] = 1;
-      if (plan.point == AB_FINE_BEFORE && ws >= 0 && last < ws) arm_n_fine_before++;
-      if (plan.point == AB_FINE_INSIDE && ws >= 0 && last >= ws + 1) arm_n_fine_inside++;
-    endtask
-
-    // Stream the frame, which must be detected, estimated and frozen as the model
-    // says, then end the capture as planned with an arm for the next one.
-    task arm_run_complete(int n, string name, end_point_e how, ro_hold_e hold, int n_bytes,
-                          ro_mode_e mode, int next_thresh);
-      tb_frame frame = env.gen_frame(
-          name,
-          env.cfo_of_name(
-              name
-          ),
-          FRAME_RMS,
-          env.lead_in_of(
-              name
-          ),
-          env.taps_of(
-              name
-          ),
-          thresh_of(
-              name)
-      );
-      int idx = -1;
-      int k;
-      int extra = how == END_FROZEN ? env.rng.range(1, 40) : env.rng.range(1, 3);
-      int n_dropped = 0;
-      int n_taken = 0;
-      int state;
-      bit detected;
-      int b_err;
-      real cfo_err;
-      longint unsigned rise_edge;
-      track_clear();
-      for (k = 0; k < frame.words.size(); k++) begin
-        send_tracked(frame.words[k], idx);
-        if (idx < 0) break;
-        if (env.sb.cap_freeze_idx >= 0 && env.vif.frozen_o) begin
-          if (extra == 0) break;
-          extra--;
-        end
-      end
-      env.report(frame, 0, "arm", detected, b_err, cfo_err);
-      if (env.sb.cap_freeze_idx < 0 || !env.vif.frozen_o) begin
-        fail($sformatf("arm test %s: the capture after the arm did not freeze", name));
-        env.wait_settled();
-        if (how != END_NONE) env.arm(next_thresh);
-        return;
-      end
-      expect_capture({"arm test ", name}, 0);
-      if (env.sb.cap_cfo_seen && env.sb.cap_frozen_seen) arm_n_complete++;
-      if (how == END_FROZEN) begin
-        rise_edge = env.smp.last_strobe_edge + env.rng.range(ARM_KEEPOUT, 30);
-      end else begin
-        // the rest of the frame keeps coming at 16 clocks while the host reads
-        pacing_busy = 1;
-        fork
-          begin
-            int pace_idx;
-            for (int j = k + 1; j < frame.words.size(); j++) begin
-              send_tracked(frame.words[j], pace_idx);
-              if (pace_idx < 0) break;
-            end
-            pacing_busy = 0;
-          end
-        join_none
-        if (how == END_PART) begin
-          env.host.read_part(mode, n_bytes, hold);
-          n_taken = env.host.bytes.size();
-        end else begin
-          env.host.read(mode);
-          if (!env.host.complete) fail($sformatf("arm test %s: readout incomplete", name));
-          else arm_n_full_readouts++;
-          n_taken = env.host.bytes.size();
-        end
-        env.smp.cancel = how != END_NONE;
-        while (pacing_busy) @(negedge env.vif.clk);
-        env.smp.cancel = 0;
-        if (how == END_NONE) begin
-          env.wait_settled();
-          return;
-        end
-        env.arm_drv.set_thresh(next_thresh);
-        rise_edge = env.vif.edge_num + 1 + THRESH_SETUP + env.rng.range(0, 5);
-        if (rise_edge < env.smp.last_strobe_edge + ARM_KEEPOUT)
-          rise_edge = env.smp.last_strobe_edge + ARM_KEEPOUT;
-      end
-      state = state_at_pulse(rise_edge + ARM_PULSE_SEEN);
-      env.arm_abort(next_thresh, rise_edge, n_dropped);
-      $display(
-          "arm %0d: %s ended %s%s: %0d bytes taken, ro_next_i %0d in the arm-pulse clock, state %s",
-          n, name, how.name(), how == END_PART ? {" ", hold.name()} : "", n_taken,
-          env.arm_drv.pulse_ro_next, state_name(state));
-      if (state != int'(ST_FROZEN))
-        fail($sformatf(
-             "arm test %s: the arm pulse landed in %s, planned FROZEN", name, state_name(state)));
-      if (arm_n_state.exists(state)) arm_n_state[state]++;
-      else arm_n_state[state] = 1;
-      if (how == END_FULL) arm_n_after_full++;
-      else if (n_taken == 0) arm_n_frozen_idle++;
-      else arm_n_mid_readout++;
-      if (env.arm_drv.pulse_ro_next) arm_n_next_high++;
-      // the host lets go of ro_next_i at its own pace, the new capture is running
-      if (env.vif.ro_next_i)
-        fork
-          env.host.set_next(1'b0, env.rng.range(0, 20));
-        join_none
-    endtask
-
-    task test_arm();
-      string abort_names[$];
-      string next_names[$];
-      abort_plan_t plan[$];
-      abort_plan_t entry;
-      // every other point after the SEARCH sweep, some on the clock of a decision
-      abort_plan_t mixed[24] = '{
-          '{AB_MAXSEARCH, -1},
-          '{AB_FINE_BEFORE, -1},
-          '{AB_ESTIMATE, 36},
-          '{AB_POST, -1},
-          '{AB_SEARCH, -1},
-          '{AB_MAX_DECISION, 35},
-          '{AB_FINE_INSIDE, -1},
-          '{AB_ESTIMATE, 69},
-          '{AB_POST_LAST, -1},
-          '{AB_MAXSEARCH, -1},
-          '{AB_FINE_BEFORE, -1},
-          '{AB_MAX_DECISION, 36},
-          '{AB_FINE_INSIDE, -1},
-          '{AB_ESTIMATE, -1},
-          '{AB_POST, -1},
-          '{AB_FINE_DECISION, 35},
-          '{AB_SEARCH, -1},
-          '{AB_MAXSEARCH, -1},
-          '{AB_FINE_BEFORE, -1},
-          '{AB_FINE_INSIDE, -1},
-          '{AB_ESTIMATE, -1},
-          '{AB_POST, -1},
-          '{AB_MAX_DECISION, 40},
-          '{AB_MAX_DECISION, 46}
-      };
-      int n_search_cycles = 0;
-      env.read_names("top_arm.txt");
-      foreach (env.case_names[k]) begin
-        string name = env.case_names[k];
-        if (name.len() > 10 && name.substr(0, 9) == "arm-abort-") abort_names.push_back(name);
-        else if (name.len() > 9 && name.substr(0, 8) == "arm-next-") next_names.push_back(name);
-      end
-      // SEARCH in every frame cycle of the last frame that the keep-out leaves open
-      for (int cycle = int'(ARM_KEEPOUT) + 3; cycle <= int'(CYC_RESULT); cycle++) begin
-        entry.point = AB_SEARCH;
-        entry.cycle = cycle;
-        plan.push_back(entry);
-      end
-      foreach (mixed[k]) plan.push_back(mixed[k]);
-      if (abort_names.size() != plan.size() || next_names.size() != plan.size())
-        abort($sformatf(
-              "arm test: %0d abort and %0d next seed names for %0d planned arms",
-              abort_names.size(),
-              next_names.size(),
-              plan.size()
-              ));
-      n_parts_planned = 2 * plan.size();
-      env.arm(thresh_of(abort_names[0]));
-      foreach (plan[n]) begin
-        end_point_e how = END_FULL;
-        ro_hold_e hold = ro_hold_e'(n % 4);
-        ro_mode_e mode = ro_mode_e'((n / 6) % 3);
-        int n_bytes;
-        case ((n / 6) % 3)
-          0: n_bytes = env.rng.range(0, int'(HDR_LEN) - 1);
-          1: n_bytes = env.rng.range(int'(HDR_LEN), 300);
-          default: n_bytes = env.rng.range(300, 3000);
-        endcase
-        if (n == plan.size() - 1) how = END_NONE;
-        else if (n % 6 == 0) how = END_FROZEN;
-        else if (n % 6 != 5) begin
-          how  = END_PART;
-          hold = ro_hold_e'(n % 6 - 1);
-        end
-        arm_run_abort(n, abort_names[n], plan[n], thresh_of(next_names[n]));
-        part_done(abort_names[n]);
-        arm_run_complete(n, next_names[n], how, hold, n_bytes, mode,
-                         n + 1 < plan.size() ? thresh_of(abort_names[n+1]) : 0);
-        part_done(next_names[n]);
-      end
-      // what the arms hit, against the plan
-      $display("arm: %0d arms, %0d results cancelled in flight, %0d idle edges checked",
-               env.arm_drv.n_arms, n_cancelled_in_flight, n_quiet_edges);
-      foreach (arm_n_state[state])
-        $display("arm: %0d arm pulses in %s", arm_n_state[state], state_name(state));
-      foreach (arm_search_cycle[cycle]) n_search_cycles++;
-      $display(
-          "arm: FINE before the window %0d, inside %0d; FROZEN with no byte taken %0d, mid-readout %0d, after the readout %0d; ro_next_i high %0d",
-          arm_n_fine_before, arm_n_fine_inside, arm_n_frozen_idle, arm_n_mid_readout,
-          arm_n_after_full, arm_n_next_high);
-      $display("arm: %0d complete captures after an arm, %0d full readouts", arm_n_complete,
-               arm_n_full_readouts);
-      for (int cycle = int'(ARM_KEEPOUT) + 3; cycle <= int'(CYC_RESULT); cycle++)
-        if (!arm_search_cycle.exists(cycle))
-          fail($sformatf("arm test: no SEARCH arm in frame cycle %0d of the last frame", cycle));
-      if (env.arm_drv.n_arms < 30) fail("arm test: fewer than 30 arms");
-      if (arm_n_fine_before < 2 || arm_n_fine_inside < 2)
-        fail("arm test: too few arms before or inside the candidate window");
-      if (arm_n_frozen_idle < 3 || arm_n_mid_readout < 10 || arm_n_next_high < 3 ||
-          arm_n_after_full < 3)
-        fail("arm test: too few arms in FROZEN, mid-readout or with ro_next_i high");
-      if (arm_n_full_readouts < 4) fail("arm test: fewer than four full readouts");
-      if (arm_n_complete != plan.size())
-        fail($sformatf(
-             "arm test: %0d of %0d captures after an arm were complete", arm_n_complete, plan.size()
-             ));
-      if (n_cancelled_in_flight < int'(CYC_RESULT - ARM_KEEPOUT - 3))
-        fail("arm test: too few results cancelled in flight");
-      if (n_quiet_edges == 0) fail("arm test: no idle edge checked after an arm pulse");
-    endtask
   endclass
 
 endpackage
