@@ -37,6 +37,31 @@ readout never makes the host wait on the ring for more than a few
 clocks: a sample is read in one request, whose data come back two
 clocks after the grant.
 
+Handshake latencies, counted in clocks of ``clk``, with r the clock in
+which the readout sees sync_next high (the synchronized ro_next_i its
+flops sample at the end of r), F the first clock of frozen_i high
+inside the block (cycle 5 of frame F), g a ring read's grant clock and
+a an arm pulse:
+
+=============================================  ===========================================
+event                                          on the pins from
+=============================================  ===========================================
+header byte 0 on ro_data_o                     F + 1 (cycle 6 of frame F); the read of
+                                               sample 0 is requested from F + 1
+ro_valid_o rises for a byte set in clock d     c + 1, c the first clock >= d with
+                                               sync_next low (d + 1 when it is low)
+ro_valid_o falls                               r + 1
+next byte: header, byte 1 or 2 of a sample,    r + 1, with the fall of ro_valid_o
+or byte 0 already in the capture register
+next byte: byte 0 waiting for the ring         g + 4 (the answer is in g + 2)
+read of sample k + 1 requested                 from the clock byte 2 of sample k appears;
+                                               held until granted, low from g + 1
+after the last byte                            ro_valid_o, ro_data_o, ro_last_o 0 from r + 1
+arm pulse                                      ro_valid_o, ro_data_o, ro_last_o and the
+                                               read request 0 from a + 1; an answer to an
+                                               earlier grant is dropped
+=============================================  ===========================================
+
 Stream
 ------
 

@@ -58,9 +58,9 @@ model_numpy          the model's correlation of a frame against NumPy
 unit_front           strobes at 15, 16, 17 clocks, continuous smp_valid_i, random
                      gaps, both rails of I and Q, reset in operation
 unit_ring_ram        random reads and writes against a bench model, both lanes,
-                     address wrap, random initial contents never observed unwritten;
-                     the macro's words and lanes seen through its array (any
-                     permutation of words or lanes fails)
+                     address wrap, reads of never-written samples compared with the
+                     macro's random initial contents; the macro's words and lanes
+                     seen through its array (any permutation of words or lanes fails)
 unit_sync            the synchronizer's two-clock delay and reset value
 unit_engine          vs_slot_sched with vs_corr and vs_mul: P, R, thR against a
                      direct sum in the bench at every sample, 100,000 random samples

@@ -1,7 +1,9 @@
 // Unit test of vs_detect with the real vs_cordic. The bench plays the front end and the
 // correlator, and an independent reference of the detection state machine, written from
 // the specification (sections "Detection", "Bit-true arithmetic", "Sample frame and slot
-// table", "Interface", "Readout"), predicts every output at its frame cycle.
+// table", "Interface", "Readout"), predicts every output at its frame cycle: the
+// coarse and fine compares with their own shifts and hold-offs, the maximum searches,
+// the edge rejection of the fine maximum and the header's counts and flags.
 
 // One counted check; the message is only formatted when the check fails.
 `define CHECK(cond, msg) \
@@ -16,16 +18,29 @@ module tb_vs_detect;
   import vsm_dpi_pkg::*;
 
   localparam vs_cfg_t CFG = VS_CFG_DEFAULT;
-  localparam int COARSE_W = int'(CFG.short_len);
-  localparam int FINE_W = int'(CFG.fine_win);
-  localparam int MAX_SEARCH = int'(CFG.max_search);
-  localparam longint R_MIN = longint'(CFG.r_min);
-  localparam int CAND_START = int'(CFG.fine_cand_start);
-  localparam int CAND_LEN = int'(CFG.fine_cand_len);
-  localparam int POST_EXTRA = int'(CFG.post_extra);
-  localparam int SYM_PER = int'(CFG.fine_lag + CFG.cp_len);
-  localparam int DEPTH = int'(CFG.depth);
+  // The specification's values ("Configuration", "Bit-true arithmetic", "Detection"),
+  // written here rather than taken from the package: the compare shifts, energy windows
+  // and counter limits are the behaviour under test. The run fails if the shipped
+  // configuration is not the specification's default.
+  localparam int SHORT_LEN = 64;
+  localparam int FINE_LAG = 512;
+  localparam int FINE_WIN = 1024;
+  localparam int WR_COARSE = 128;  // coarse energy window and hold-off, L + W
+  localparam int WR_FINE = 1024;  // fine energy window and hold-off, W
+  localparam int CMP_SHIFT_COARSE = 11;
+  localparam int CMP_SHIFT_FINE = 10;
+  localparam int SPEC_FINE_SHIFT = 3;
+  localparam int SPEC_K_Q = 1686;
+  localparam int MAX_SEARCH = 320;
+  localparam longint R_MIN = 4096;
+  localparam int CAND_START = 1400;
+  localparam int CAND_LEN = 400;
+  localparam int POST_EXTRA = 256;
+  localparam int CP_LEN = 128;
+  localparam int SYM_PER = FINE_LAG + CP_LEN;
+  localparam int DEPTH = 4096;
   localparam int CNT_MAX = 255;
+  localparam int ENERGY_SHIFT = 1;  // the fine energy condition fr >= cr >> 1
 
   // Frame cycles of the timing reference.
   localparam int CYC_RES = 18;
@@ -36,11 +51,12 @@ module tb_vs_detect;
   localparam int CYC_FRZ = 5;
   localparam int CYC_SYM = 1;
 
-  localparam longint COARSE_RSC_CAP = 64'd1 << 29;
+  localparam longint COARSE_RSC_CAP = 64'd1 << 30;
   localparam longint FINE_RSC_CAP = 64'd1 << 30;
   localparam longint PLATEAU_RSC_CAP = 64'd1 << 26;
   localparam longint WATCHDOG_CLOCKS = 64'd60_000_000;
   localparam int MAX_REPORTED = 40;
+  localparam int MAX_ERRORS = 1000;  // a run this far off stops
   localparam longint unsigned DEFAULT_SEED = 64'h7e57_de7e_c700_0005;
 
   // ---------------------------------------------------------------- DUT
@@ -132,6 +148,11 @@ module tb_vs_detect;
     errors++;
     if (errors <= MAX_REPORTED) $display("ERROR at clock %0d: %s", cyc, msg);
     if (errors == MAX_REPORTED) $display("(further errors not shown)");
+    if (errors >= MAX_ERRORS) begin
+      foreach (error_kinds[k]) $display("detect: %0d errors of kind '%s'", error_kinds[k], k);
+      $display("TEST FAILED: %0d errors, stopping", errors);
+      $fatal(1);
+    end
   endfunction
 
 
@@ -148,7 +169,16 @@ module tb_vs_detect;
   endfunction
 
   function automatic longint thk_of(int th);
-    return longint'(vsm_thk(th));
+    return longint'((th * SPEC_K_Q) >> 8);
+  endfunction
+
+  // The fine energy floor: half the coarse energy at p, one 64-sample half of it.
+  function automatic longint cr_floor();
+    return ref_cr >>> ENERGY_SHIFT;
+  endfunction
+
+  function automatic int cmp_shift(bit fine);
+    return fine ? CMP_SHIFT_FINE : CMP_SHIFT_COARSE;
   endfunction
 
   // ---------------------------------------------------------------- expected events
@@ -247,9 +277,23 @@ module tb_vs_detect;
   int unsigned n_rej_ratio = 0;
   int unsigned n_rej_rmin = 0;
   int unsigned n_rej_energy = 0;
-  int unsigned n_pass_fr_eq_cr = 0;
-  int unsigned n_edge_ws = 0;
-  int unsigned n_edge_e = 0;
+  int unsigned n_pass_fr_eq_cr = 0;  // passes with fr == cr >> 1 exactly
+  int unsigned n_pass_fr_below_cr = 0;  // passes with cr >> 1 <= fr < cr
+  int unsigned n_edge_ws = 0;  // edge rejections with the maximum at ws
+  int unsigned n_edge_e = 0;  // and at E
+  int unsigned n_edge_would_pass = 0;  // edge maxima that pass the compare and fr >= cr
+  int unsigned n_edge_would_fail = 0;
+  int unsigned n_edge_pass_at[2] = '{0, 0};  // would pass, at ws [0] and at E [1]
+  int unsigned n_edge_fail_at[2] = '{0, 0};
+  int unsigned n_edge_tie = 0;  // maximum at ws with a later equal one inside
+  int unsigned n_pass_near_edge = 0;  // passing maxima at ws + 1 or E - 1
+  int unsigned n_sat_edge = 0;
+  int unsigned n_seq_both = 0;  // captures with edge rejections at ws and at E before the freeze
+  int unsigned n_edge_and_fine = 0;  // captures frozen with edge and fine rejections counted
+  int unsigned n_gap_coarse = 0;  // coarse: mag << 10 <= thR < mag << 11 (true), R >= r_min
+  int unsigned n_gap_fine = 0;  // fine: the same range, which must compare false
+  int unsigned n_holdoff_wr = 0;  // SEARCH results held off with 64 <= n - t0 < 128
+  int unsigned n_cross_at_wr = 0;  // crossings at exactly n - t0 = 128
   int unsigned n_tie_coarse = 0;
   int unsigned n_tie_fine = 0;
   int unsigned n_zero_read = 0;
@@ -299,7 +343,11 @@ module tb_vs_detect;
   bit ref_fcmp;
   bit ref_b_known;
   int ref_b;
-  bit ref_edge;
+  bit ref_edge;  // sticky: an edge maximum was rejected since arm
+  int ref_nedge;
+  int ref_tie_of;  // the fine maximum that a later equal result tied with
+  bit ref_edge_ws_seen;
+  bit ref_edge_e_seen;
   int ref_thr;
   int ref_cfo;
   int ref_f;
@@ -315,7 +363,9 @@ module tb_vs_detect;
     ATT_TIMEOUT,
     ATT_REJ_RATIO,
     ATT_REJ_RMIN,
-    ATT_REJ_ENERGY
+    ATT_REJ_ENERGY,
+    ATT_EDGE_WS,  // the fine maximum on the window's first sample
+    ATT_EDGE_E  // and on its last
   } att_e;
 
   typedef enum int {
@@ -329,6 +379,7 @@ module tb_vs_detect;
   } kind_e;
 
   att_e att_kind;
+  att_e peak_kind;  // how the fine maximum itself compares (an edge attempt: pass or fail)
   int plan_quiet;
   int plan_plateau;
   int plan_peak_k;
@@ -342,13 +393,15 @@ module tb_vs_detect;
   longint plan_fpeak_re;
   longint plan_fpeak_im;
   bit plan_fpeak_set;
-  bit plan_fr_eq;
+  int plan_fr_mode;  // passing maximum: 0 fr = cr >> 1, 1 fr below cr, else any
   // capture knobs, set by the sequence before each arm
   int cap_gap_mode = 0;
   int cap_first_quiet = -1;  // forced quiet length of the first attempt (-1: random)
   bit cap_zero = 0;  // quiet results all zero
   int cap_force_timeouts = 0;
   int cap_force_rejects = 0;
+  int cap_force_edges = 0;
+  att_e cap_force_seq[$];  // attempts of the next capture, in order, before the random ones
   int cap_pass_permille = 450;
   bit cap_wrap = 0;
 
@@ -420,10 +473,10 @@ module tb_vs_detect;
       ps_re = longint'($rtoi($floor(amp * $cos(phi) + 0.5)));
       ps_im = longint'($rtoi($floor(amp * $sin(phi) + 0.5)));
     end
-    p_re = fine ? (ps_re <<< FINE_SHIFT) + longint'(rng.below(8)) : ps_re;
-    p_im = fine ? (ps_im <<< FINE_SHIFT) + longint'(rng.below(8)) : ps_im;
+    p_re = fine ? (ps_re <<< SPEC_FINE_SHIFT) + longint'(rng.below(8)) : ps_re;
+    p_im = fine ? (ps_im <<< SPEC_FINE_SHIFT) + longint'(rng.below(8)) : ps_im;
     vsm_cordic_vec(ps_re, ps_im, mag, yres, ang);
-    m10 = mag <<< MAG_CMP_SHIFT;
+    m10 = mag <<< cmp_shift(fine);
     case (kind)
       K_TRUE: begin
         lo = (rsc_lo_req > R_MIN) ? rsc_lo_req : R_MIN;
@@ -492,18 +545,29 @@ module tb_vs_detect;
 
   function automatic void new_attempt();
     int unsigned draw;
-    if (cap_force_timeouts > 0) begin
+    if (cap_force_seq.size() > 0) begin
+      att_kind = cap_force_seq.pop_front();
+    end else if (cap_force_timeouts > 0) begin
       cap_force_timeouts--;
       att_kind = ATT_TIMEOUT;
-    end else if (cap_force_rejects > 0) begin
-      cap_force_rejects--;
-      att_kind = att_e'(ATT_REJ_RATIO + rng.below(3));
+    end else if (cap_force_rejects > 0 || cap_force_edges > 0) begin
+      if (cap_force_edges > 0 && (cap_force_rejects == 0 || rng.below(2) == 0)) begin
+        cap_force_edges--;
+        att_kind = (rng.below(2) == 0) ? ATT_EDGE_WS : ATT_EDGE_E;
+      end else begin
+        cap_force_rejects--;
+        att_kind = att_e'(ATT_REJ_RATIO + rng.below(3));
+      end
     end else if (rng.below(1000) < cap_pass_permille) begin
       att_kind = ATT_PASS;
     end else begin
-      draw = rng.below(4);
+      draw = rng.below(6);
       att_kind = att_e'(ATT_TIMEOUT + draw);
     end
+    // an edge maximum is rejected whatever its compare: both kinds of maximum
+    peak_kind = att_kind;
+    if (att_kind inside {ATT_EDGE_WS, ATT_EDGE_E})
+      peak_kind = (rng.below(2) == 0) ? ATT_PASS : att_e'(ATT_REJ_RATIO + rng.below(3));
     if (cap_first_quiet >= 0) begin
       plan_quiet = cap_first_quiet;
       cap_first_quiet = -1;
@@ -531,19 +595,21 @@ module tb_vs_detect;
     real need;
     need = real'(ref_cr) * real'(ref_thk) / (1024.0 * 1.6467602) + 16384.0;
     draw = rng.below(5);
-    if (draw == 0) plan_fpeak = 0;
-    else if (draw == 1) plan_fpeak = CAND_LEN - 1;
-    else plan_fpeak = rng.below(CAND_LEN);
+    if (att_kind == ATT_EDGE_WS) plan_fpeak = 0;
+    else if (att_kind == ATT_EDGE_E) plan_fpeak = CAND_LEN - 1;
+    else if (draw == 0) plan_fpeak = 1;  // just inside the edges
+    else if (draw == 1) plan_fpeak = CAND_LEN - 2;
+    else plan_fpeak = 1 + rng.below(CAND_LEN - 2);
     plan_ftie = -1;
     if (rng.below(3) == 0 && plan_fpeak < CAND_LEN - 1) begin
       if (rng.below(3) == 0) plan_ftie = CAND_LEN - 1;
       else plan_ftie = plan_fpeak + 1 + rng.below(CAND_LEN - 1 - plan_fpeak);
     end
-    if (att_kind == ATT_REJ_RATIO) plan_famp = rng.log_uniform(14.0, 22.0);
+    if (peak_kind == ATT_REJ_RATIO) plan_famp = rng.log_uniform(14.0, 22.0);
     else plan_famp = need * (1.5 + 4.0 * rng.unit_real());
     if (plan_famp > 2.0 ** 28) plan_famp = 2.0 ** 28;
     plan_fpeak_set = 0;
-    plan_fr_eq = (rng.below(4) == 0);
+    plan_fr_mode   = rng.below(4);
   endfunction
 
   // Result values for frame n, from the plan and the reference's state before result(n).
@@ -560,7 +626,7 @@ module tb_vs_detect;
     thr  = 0;
     case (ref_st)
       ST_SEARCH: begin
-        if (n < ref_t0 || n - ref_t0 < COARSE_W) begin
+        if (n < ref_t0 || n - ref_t0 < WR_COARSE) begin
           // discarded or held off: values that would cross if they were read
           if (rng.below(4) != 0)
             gen_value(fine, rng.log_uniform(16.0, 24.0), K_TRUE, 0, PLATEAU_RSC_CAP, p_re, p_im,
@@ -619,18 +685,18 @@ module tb_vs_detect;
             p_re = plan_fpeak_re;
             p_im = plan_fpeak_im;
             // the later equal maximum would pass if it were taken
-            fine_rsc_for(p_re, p_im, ref_cr, rsc, thr);
+            fine_rsc_for(p_re, p_im, cr_floor(), rsc, thr);
           end else begin
             // non-maximum values: passing ones where the attempt must fail, and
             // the reverse, so that only the maximum's compare can decide
-            if (att_kind == ATT_PASS || att_kind == ATT_REJ_RATIO)
+            if (peak_kind == ATT_PASS || peak_kind == ATT_REJ_RATIO)
               kind = (rng.below(2) == 0) ? K_RATIO : K_RMIN;
             else kind = (rng.below(4) == 0) ? K_RATIO : K_TRUE;
             if (!make_value(
                     fine,
                     plan_famp * (0.3 + 0.55 * rng.unit_real()),
                     kind,
-                    (kind == K_TRUE) ? ref_cr : 0,
+                    (kind == K_TRUE) ? cr_floor() : 0,
                     FINE_RSC_CAP,
                     p_re,
                     p_im,
@@ -668,7 +734,7 @@ module tb_vs_detect;
     int ang;
     longint hi;
     vsm_cordic_vec(p_re, p_im, mag, yres, ang);
-    hi = (ref_thk > 0) ? ((mag <<< MAG_CMP_SHIFT) - 1) / ref_thk : PLATEAU_RSC_CAP;
+    hi = (ref_thk > 0) ? ((mag <<< CMP_SHIFT_COARSE) - 1) / ref_thk : PLATEAU_RSC_CAP;
     if (hi > PLATEAU_RSC_CAP) hi = PLATEAU_RSC_CAP;
     rsc = (hi >= R_MIN) ? rng.range_long(R_MIN, hi) : R_MIN;
     thr = ref_thk * rsc;
@@ -682,8 +748,8 @@ module tb_vs_detect;
     int ang;
     longint hi;
     longint low;
-    vsm_cordic_vec(p_re >>> FINE_SHIFT, p_im >>> FINE_SHIFT, mag, yres, ang);
-    hi = (ref_thk > 0) ? ((mag <<< MAG_CMP_SHIFT) - 1) / ref_thk : FINE_RSC_CAP;
+    vsm_cordic_vec(p_re >>> SPEC_FINE_SHIFT, p_im >>> SPEC_FINE_SHIFT, mag, yres, ang);
+    hi = (ref_thk > 0) ? ((mag <<< CMP_SHIFT_FINE) - 1) / ref_thk : FINE_RSC_CAP;
     if (hi > FINE_RSC_CAP) hi = FINE_RSC_CAP;
     low = (lo > R_MIN) ? lo : R_MIN;
     rsc = (hi >= low) ? rng.range_long(low, hi) : low;
@@ -696,7 +762,7 @@ module tb_vs_detect;
     longint ps_re;
     longint ps_im;
     longint lo;
-    case (att_kind)
+    case (peak_kind)
       ATT_REJ_RATIO: begin
         gen_value(1'b1, plan_famp, K_RATIO, ref_cr, FINE_RSC_CAP, p_re, p_im, rsc, thr, ps_re,
                   ps_im);
@@ -705,15 +771,18 @@ module tb_vs_detect;
         gen_value(1'b1, plan_famp, K_RMIN, 0, FINE_RSC_CAP, p_re, p_im, rsc, thr, ps_re, ps_im);
       end
       ATT_REJ_ENERGY: begin
-        if (ref_cr > R_MIN)
-          gen_value(1'b1, plan_famp, K_TRUE, R_MIN, ref_cr - 1, p_re, p_im, rsc, thr, ps_re, ps_im);
+        if (cr_floor() > R_MIN)
+          gen_value(1'b1, plan_famp, K_TRUE, R_MIN, cr_floor() - 1, p_re, p_im, rsc, thr, ps_re,
+                    ps_im);
         else
           gen_value(1'b1, plan_famp, K_RMIN, 0, FINE_RSC_CAP, p_re, p_im, rsc, thr, ps_re, ps_im);
       end
-      default: begin  // a passing maximum, sometimes with fr == cr exactly
-        lo = (ref_cr > R_MIN) ? ref_cr : R_MIN;
-        if (plan_fr_eq)
+      default: begin  // a passing maximum, sometimes with fr == cr >> 1 exactly
+        lo = (cr_floor() > R_MIN) ? cr_floor() : R_MIN;
+        if (plan_fr_mode == 0)
           gen_value(1'b1, plan_famp, K_TRUE, lo, lo, p_re, p_im, rsc, thr, ps_re, ps_im);
+        else if (plan_fr_mode == 1 && ref_cr - 1 > lo)
+          gen_value(1'b1, plan_famp, K_TRUE, lo, ref_cr - 1, p_re, p_im, rsc, thr, ps_re, ps_im);
         else
           gen_value(1'b1, plan_famp, K_TRUE, lo, FINE_RSC_CAP, p_re, p_im, rsc, thr, ps_re, ps_im);
       end
@@ -725,34 +794,38 @@ module tb_vs_detect;
 
   // ---------------------------------------------------------------- reference processing
   function automatic void ref_clear(int th);
-    ref_st       = ST_SEARCH;
-    ref_t0       = 0;
-    ref_p        = 0;
-    ref_nx       = 0;
-    ref_cmag     = 0;
-    ref_thc      = 0;
-    ref_cr       = 0;
-    ref_ws       = 0;
-    ref_e        = 0;
-    ref_taken    = 0;
-    ref_nf       = 0;
-    ref_fmag     = 0;
-    ref_thf      = 0;
-    ref_xf       = 0;
-    ref_yf       = 0;
-    ref_fr       = 0;
-    ref_fcmp     = 0;
-    ref_b_known  = 0;
-    ref_b        = 0;
-    ref_edge     = 0;
-    ref_thr      = 0;
-    ref_cfo      = 0;
-    ref_f        = -1;
-    ref_sym_done = 0;
-    ref_ntimeout = 0;
-    ref_nreject  = 0;
-    ref_thresh   = th;
-    ref_thk      = thk_of(th);
+    ref_st           = ST_SEARCH;
+    ref_t0           = 0;
+    ref_p            = 0;
+    ref_nx           = 0;
+    ref_cmag         = 0;
+    ref_thc          = 0;
+    ref_cr           = 0;
+    ref_ws           = 0;
+    ref_e            = 0;
+    ref_taken        = 0;
+    ref_nf           = 0;
+    ref_fmag         = 0;
+    ref_thf          = 0;
+    ref_xf           = 0;
+    ref_yf           = 0;
+    ref_fr           = 0;
+    ref_fcmp         = 0;
+    ref_b_known      = 0;
+    ref_b            = 0;
+    ref_edge         = 0;
+    ref_nedge        = 0;
+    ref_tie_of       = -1;
+    ref_edge_ws_seen = 0;
+    ref_edge_e_seen  = 0;
+    ref_thr          = 0;
+    ref_cfo          = 0;
+    ref_f            = -1;
+    ref_sym_done     = 0;
+    ref_ntimeout     = 0;
+    ref_nreject      = 0;
+    ref_thresh       = th;
+    ref_thk          = thk_of(th);
   endfunction
 
   function automatic void post_restart(longint at, bit fine, int n);
@@ -776,11 +849,11 @@ module tb_vs_detect;
     ev_t ev;
     t36 = t18 + (CYC_OUT - CYC_RES);
     n_results++;
-    ps_re = fine ? (p_re >>> FINE_SHIFT) : p_re;
-    ps_im = fine ? (p_im >>> FINE_SHIFT) : p_im;
+    ps_re = fine ? (p_re >>> SPEC_FINE_SHIFT) : p_re;
+    ps_im = fine ? (p_im >>> SPEC_FINE_SHIFT) : p_im;
     vsm_cordic_vec(ps_re, ps_im, mag, yres, ang);
     ang   = ang & 16'hffff;
-    ratio = (mag <<< MAG_CMP_SHIFT) > thr;
+    ratio = (mag <<< cmp_shift(fine)) > thr;
     would = ratio && (rsc >= R_MIN);
     if (!(ref_st inside {ST_SEARCH, ST_MAXSEARCH, ST_FINE})) return;
     // A vectoring request is required for every result that can change a decision;
@@ -797,11 +870,18 @@ module tb_vs_detect;
       return;
     end
     n_read++;
-    cmp = would && (n - ref_t0 >= (fine ? FINE_W : COARSE_W));
+    cmp = would && (n - ref_t0 >= (fine ? WR_FINE : WR_COARSE));
     if (p_re == 0 && p_im == 0 && rsc == 0) n_zero_read++;
     if (ratio && rsc < R_MIN) n_rmin_block++;
-    if ((mag <<< MAG_CMP_SHIFT) == thr && rsc >= R_MIN) n_strict_eq++;
+    if ((mag <<< cmp_shift(fine)) == thr && rsc >= R_MIN) n_strict_eq++;
     if (would && !cmp && ref_st == ST_SEARCH) n_holdoff_block++;
+    if (would && ref_st == ST_SEARCH && n - ref_t0 >= SHORT_LEN && n - ref_t0 < WR_COARSE)
+      n_holdoff_wr++;
+    if (cmp && ref_st == ST_SEARCH && n - ref_t0 == WR_COARSE) n_cross_at_wr++;
+    if (rsc >= R_MIN && (mag <<< CMP_SHIFT_FINE) <= thr && thr < (mag <<< CMP_SHIFT_COARSE)) begin
+      if (!fine && ref_st inside {ST_SEARCH, ST_MAXSEARCH}) n_gap_coarse++;
+      if (fine && ref_st == ST_FINE && n >= ref_ws && n <= ref_e) n_gap_fine++;
+    end
     case (ref_st)
       ST_SEARCH: begin
         if (cmp) begin
@@ -823,6 +903,7 @@ module tb_vs_detect;
           ref_e = ref_ws + CAND_LEN - 1;
           ref_t0 = n + 3;
           ref_taken = 0;
+          ref_tie_of = -1;
           ev = ev_new(t36, EV_DET);
           ev.level = 1'b1;
           post(ev);
@@ -850,7 +931,10 @@ module tb_vs_detect;
       end
       default: begin  // ST_FINE
         if (n >= ref_ws && n <= ref_e) begin
-          if (ref_taken && mag == ref_fmag) n_tie_fine++;
+          if (ref_taken && mag == ref_fmag) begin
+            n_tie_fine++;
+            ref_tie_of = ref_nf;
+          end
           if (!ref_taken || mag > ref_fmag) begin
             ref_taken = 1;
             ref_nf    = n;
@@ -862,8 +946,37 @@ module tb_vs_detect;
             ref_fcmp  = cmp;
           end
           if (n == ref_e) begin
-            if (ref_fcmp && ref_fr >= ref_cr) ref_pass(t18);
-            else begin
+            if (ref_nf == ref_ws || ref_nf == ref_e) begin
+              // the maximum on an edge of the window: rejected, whatever its compare
+              if (ref_nf == ref_ws) begin
+                n_edge_ws++;
+                ref_edge_ws_seen = 1;
+                if (ref_tie_of == ref_ws) n_edge_tie++;
+              end else begin
+                n_edge_e++;
+                ref_edge_e_seen = 1;
+              end
+              if (ref_fcmp && ref_fr >= cr_floor()) begin
+                n_edge_would_pass++;
+                n_edge_pass_at[(ref_nf==ref_ws)?0 : 1]++;
+              end else begin
+                n_edge_would_fail++;
+                n_edge_fail_at[(ref_nf==ref_ws)?0 : 1]++;
+              end
+              if (ref_nedge < CNT_MAX) ref_nedge++;
+              ref_edge = 1;
+              ref_st = ST_SEARCH;
+              ref_t0 = n + 3;
+              ev = ev_new(t36, EV_DET);
+              ev.level = 1'b0;
+              post(ev);
+              post_restart(t36, 1'b0, n);
+              post_state(t36, ST_SEARCH);
+              new_attempt();
+            end else if (ref_fcmp && ref_fr >= cr_floor()) begin
+              if (ref_nf == ref_ws + 1 || ref_nf == ref_e - 1) n_pass_near_edge++;
+              ref_pass(t18);
+            end else begin
               if (!ref_fcmp && ref_fr < R_MIN) n_rej_rmin++;
               else if (!ref_fcmp) n_rej_ratio++;
               else n_rej_energy++;
@@ -900,12 +1013,10 @@ module tb_vs_detect;
     n_passes++;
     n_pass_gap[cap_gap_mode]++;
     if (cap_wrap) n_wrap_pass++;
-    if (ref_fr == ref_cr) n_pass_fr_eq_cr++;
+    if (ref_fr == cr_floor()) n_pass_fr_eq_cr++;
+    if (ref_fr < ref_cr) n_pass_fr_below_cr++;
     ref_b = ref_nf + 1;
     ref_b_known = 1;
-    ref_edge = (ref_nf == ref_ws) || (ref_nf == ref_e);
-    if (ref_nf == ref_ws) n_edge_ws++;
-    if (ref_nf == ref_e) n_edge_e++;
     rot = (-(8 * ref_thc)) & 16'hffff;
     vsm_cordic_rot(ref_xf, ref_yf, rot, xo, yo, zres);
     xr = sx32(xo);
@@ -943,7 +1054,7 @@ module tb_vs_detect;
     int first = m - n_cap + 1;
     h.clip       = clip_seen;
     h.overrun    = ovr_seen;
-    h.edge_max   = ref_edge;
+    h.edge_rej   = ref_edge;
     h.short_cap  = (n_cap < DEPTH);
     h.n_cap      = NCAP_W'(n_cap);
     h.first_addr = ADDR_W'(first % DEPTH);
@@ -958,6 +1069,7 @@ module tb_vs_detect;
     h.fmag       = MAG_HDR_W'(ref_fmag);
     h.n_timeout  = CNT_W'(ref_ntimeout);
     h.n_reject   = CNT_W'(ref_nreject);
+    h.n_edge     = CNT_W'(ref_nedge);
     return h;
   endfunction
 
@@ -967,8 +1079,8 @@ module tb_vs_detect;
            ));
     `CHECK(hdr.overrun === exp_hdr.overrun, $sformatf(
            "hdr overrun %b, expected %b", hdr.overrun, exp_hdr.overrun));
-    `CHECK(hdr.edge_max === exp_hdr.edge_max, $sformatf(
-           "hdr edge_max %b, expected %b", hdr.edge_max, exp_hdr.edge_max));
+    `CHECK(hdr.edge_rej === exp_hdr.edge_rej, $sformatf(
+           "hdr edge_rej %b, expected %b", hdr.edge_rej, exp_hdr.edge_rej));
     `CHECK(hdr.short_cap === exp_hdr.short_cap, $sformatf(
            "hdr short_cap %b, expected %b", hdr.short_cap, exp_hdr.short_cap));
     `CHECK(hdr.n_cap === exp_hdr.n_cap, $sformatf(
@@ -992,6 +1104,8 @@ module tb_vs_detect;
            "hdr n_timeout %0d, expected %0d", hdr.n_timeout, exp_hdr.n_timeout));
     `CHECK(hdr.n_reject === exp_hdr.n_reject, $sformatf(
            "hdr n_reject %0d, expected %0d", hdr.n_reject, exp_hdr.n_reject));
+    `CHECK(hdr.n_edge === exp_hdr.n_edge, $sformatf(
+           "hdr n_edge %0d, expected %0d", hdr.n_edge, exp_hdr.n_edge));
   endfunction
 
   // ---------------------------------------------------------------- per-clock process
@@ -1138,6 +1252,9 @@ module tb_vs_detect;
       pending_hdr = ref_header(m, clip_lvl, ovr_lvl);
       if (ref_ntimeout == CNT_MAX) n_sat_timeout++;
       if (ref_nreject == CNT_MAX) n_sat_reject++;
+      if (ref_nedge == CNT_MAX) n_sat_edge++;
+      if (ref_edge_ws_seen && ref_edge_e_seen) n_seq_both++;
+      if (ref_nedge > 0 && ref_nreject > 0) n_edge_and_fine++;
       ref_st = ST_FROZEN;
       ev = ev_new(cyc + CYC_FRZ, EV_FROZEN);
       post(ev);
@@ -1146,7 +1263,8 @@ module tb_vs_detect;
       ref_sym_done = 1;
       post(ev_new(cyc + CYC_SYM, EV_SYM));
     end
-    if (run === 1'b1) begin
+    // (a reset asserted in this clock has not reached run_o yet: nothing runs)
+    if (run === 1'b1 && rst_n) begin
       if (sch_pending && IDX_W'(m) == IDX_W'(sch_pending_idx)) begin
         sch_fine = sch_pending_fine;
         sch_pending = 0;
@@ -1168,7 +1286,7 @@ module tb_vs_detect;
     res.fine = fr.fine;
     res.p_re = ACC_W'(p_re);
     res.p_im = ACC_W'(p_im);
-    res.r = fr.fine ? ACC_W'((rsc <<< FINE_SHIFT) + longint'(rng.below(8))) : ACC_W'(rsc);
+    res.r = fr.fine ? ACC_W'((rsc <<< SPEC_FINE_SHIFT) + longint'(rng.below(8))) : ACC_W'(rsc);
     res.r_scaled = RSC_W'(rsc);
     res.th_r = THR_W'(thr);
     ref_result(fr.n, fr.fine, p_re, p_im, rsc, thr, cyc);
@@ -1182,7 +1300,7 @@ module tb_vs_detect;
     thresh = 8'(arm_req_thresh);
     drop_events_after(cyc);
     ev = ev_new(cyc + 1, EV_ARM);
-    ev.thk = vsm_thk(arm_req_thresh);
+    ev.thk = int'(thk_of(arm_req_thresh));
     post(ev);
     ref_clear(arm_req_thresh);
     new_attempt();
@@ -1413,10 +1531,21 @@ module tb_vs_detect;
     finish_capture(50);
     cap_wrap = 0;
 
-    // directed: counters saturate at 255
+    // directed: edge maxima at ws and at E in one capture, with a fine rejection
+    // between them, then a pass: the header counts both kinds and keeps the flag
+    for (int rep = 0; rep < 4; rep++) begin
+      cap_gap_mode = (rep < 2) ? 0 : 3;
+      cap_force_seq = '{ATT_EDGE_WS, ATT_REJ_RATIO, ATT_EDGE_E, ATT_EDGE_WS, ATT_PASS};
+      cap_pass_permille = 1000;
+      arm_with(pick_thresh());
+      finish_capture(rng.below(200));
+    end
+
+    // directed: counters saturate at 255 (time-outs, fine and edge rejections)
     cap_gap_mode = 0;
     cap_force_timeouts = 258;
     cap_force_rejects = 257;
+    cap_force_edges = 257;
     cap_pass_permille = 1000;
     arm_with(90);
     finish_capture(50);
@@ -1455,8 +1584,28 @@ module tb_vs_detect;
     if (n_rej_ratio < 30) reasons = {reasons, " too few ratio rejections;"};
     if (n_rej_rmin < 30) reasons = {reasons, " too few r_min rejections;"};
     if (n_rej_energy < 30) reasons = {reasons, " too few energy rejections;"};
-    if (n_pass_fr_eq_cr < 5) reasons = {reasons, " too few passes with fr == cr;"};
-    if (n_edge_ws < 5 || n_edge_e < 5) reasons = {reasons, " too few edge maxima;"};
+    if (n_pass_fr_eq_cr < 5 || n_pass_fr_below_cr < 5)
+      reasons = {reasons, " too few passes at the energy floor cr >> 1 or below cr;"};
+    if (n_edge_ws < 20 || n_edge_e < 20) reasons = {reasons, " too few edge rejections;"};
+    if (n_edge_pass_at[0] < 5 || n_edge_pass_at[1] < 5 || n_edge_fail_at[0] < 5 ||
+        n_edge_fail_at[1] < 5)
+      reasons = {reasons, " too few edge maxima that pass or fail the compare;"};
+    if (n_edge_tie < 2) reasons = {reasons, " too few edge maxima at ws with a later tie;"};
+    if (n_pass_near_edge < 5) reasons = {reasons, " too few passes next to a window edge;"};
+    if (n_sat_edge < 1) reasons = {reasons, " edge count never saturated;"};
+    if (n_seq_both < 4) reasons = {reasons, " too few captures with edges at ws and at E;"};
+    if (n_edge_and_fine < 5)
+      reasons = {reasons, " too few captures with edge and fine rejections;"};
+    if (n_gap_coarse < 1000 || n_gap_fine < 100)
+      reasons = {reasons, " too few results between the two compare shifts;"};
+    if (n_holdoff_wr < 500 || n_cross_at_wr < 3)
+      reasons = {reasons, " too few results at the coarse hold-off of 128;"};
+    if (CFG.short_len != 32'(SHORT_LEN) || CFG.fine_lag != 32'(FINE_LAG) ||
+        CFG.fine_win != 32'(FINE_WIN) || CFG.max_search != 32'(MAX_SEARCH) ||
+        CFG.r_min != 32'(R_MIN) || CFG.fine_cand_start != 32'(CAND_START) ||
+        CFG.fine_cand_len != 32'(CAND_LEN) || CFG.post_extra != 32'(POST_EXTRA) ||
+        CFG.cp_len != 32'(CP_LEN) || CFG.depth != 32'(DEPTH))
+      reasons = {reasons, " the package's default configuration is not the specification's;"};
     if (n_tie_coarse < 10 || n_tie_fine < 10) reasons = {reasons, " too few ties;"};
     if (n_zero_read < 2000) reasons = {reasons, " too few all-zero results;"};
     if (n_rmin_block < 1000) reasons = {reasons, " too few results below r_min;"};
@@ -1479,10 +1628,22 @@ module tb_vs_detect;
       reasons = {reasons, $sformatf(" gap mode %0d passed %0d times;", g, n_pass_gap[g])};
     $display("detect: %0d checks, %0d results (%0d read), %0d crossings, %0d time-outs", checks,
              n_results, n_read, n_crossings, n_timeouts);
-    $display("detect: %0d passes, rejections %0d ratio %0d r_min %0d energy, %0d fr == cr",
+    $display("detect: %0d passes, rejections %0d ratio %0d r_min %0d energy, %0d fr == cr >> 1",
              n_passes, n_rej_ratio, n_rej_rmin, n_rej_energy, n_pass_fr_eq_cr);
-    $display("detect: edges %0d ws %0d E, ties %0d coarse %0d fine, %0d freezes, %0d sym",
-             n_edge_ws, n_edge_e, n_tie_coarse, n_tie_fine, n_freeze, n_sym);
+    $display("detect: %0d passes with fr below cr", n_pass_fr_below_cr);
+    $display("detect: edge rejections %0d ws %0d E (%0d would pass, %0d would fail, %0d tied)",
+             n_edge_ws, n_edge_e, n_edge_would_pass, n_edge_would_fail, n_edge_tie);
+    $display("detect: would pass %0d at ws %0d at E, would fail %0d at ws %0d at E",
+             n_edge_pass_at[0], n_edge_pass_at[1], n_edge_fail_at[0], n_edge_fail_at[1]);
+    $display("detect: %0d passes next to an edge, %0d captures with ws and E edges,",
+             n_pass_near_edge, n_seq_both);
+    $display("detect: %0d with edge and fine rejections, edge count saturated %0d times",
+             n_edge_and_fine, n_sat_edge);
+    $display(
+        "detect: between the shifts %0d coarse %0d fine; hold-off 64..127: %0d, crossings at 128: %0d",
+        n_gap_coarse, n_gap_fine, n_holdoff_wr, n_cross_at_wr);
+    $display("detect: ties %0d coarse %0d fine, %0d freezes, %0d sym", n_tie_coarse, n_tie_fine,
+             n_freeze, n_sym);
     $display("detect: %0d zero, %0d below r_min, %0d strict, %0d held off, %0d discarded",
              n_zero_read, n_rmin_block, n_strict_eq, n_holdoff_block, n_discard_bait);
     $display("detect: %0d arms, %0d resets, %0d generator misses, %0d clocks", n_arms, n_resets,

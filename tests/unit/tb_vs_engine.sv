@@ -8,12 +8,22 @@ module tb_vs_engine;
   import tb_rand_pkg::*;
 
   localparam vs_cfg_t CFG = VS_CFG_DEFAULT;
-  localparam int COARSE_LAG = CFG.short_len;
-  localparam int COARSE_WIN = CFG.short_len;
-  localparam int FINE_LAG = CFG.fine_lag;
-  localparam int FINE_WIN = CFG.fine_win;
-  localparam int DEPTH = CFG.depth;
-  localparam int PACE = CFG.clks_per_sample;
+  // Geometry and scaling as the specification states them ("Configuration",
+  // "Bit-true arithmetic"), not taken from the package; the run stops if the
+  // shipped configuration differs.
+  localparam int COARSE_LAG = 64;
+  localparam int COARSE_WIN = 64;
+  localparam int COARSE_WR = 128;  // coarse energy window, L + W
+  localparam int FINE_LAG = 512;
+  localparam int FINE_WIN = 1024;
+  localparam int FINE_WR = 1024;  // fine energy window, W
+  localparam int DEPTH = 4096;
+  localparam int PACE = 16;
+  localparam int SPEC_FINE_SHIFT = 3;
+  localparam int SPEC_K_Q = 1686;
+  localparam longint RSC_BOUND = 64'd1 << 30;  // R_scaled at most 2^30, both configurations
+  localparam longint COARSE_R_OLD_BOUND = 64'd1 << 29;  // R over 64 samples at most
+  localparam longint THR_BOUND = 64'd1 << 41;
   localparam int SLOW_GAP_MAX = 60;
   localparam int HIST = 8192;  // bench sample history, more than fine_win + fine_lag
   localparam longint IDX_WRAP = 64'd1 << IDX_W;
@@ -78,7 +88,8 @@ module tb_vs_engine;
     longint                       t0;  // restart index of the sums it belongs to
     logic            [ IDX_W-1:0] idx;
     bit                           fine;
-    bit                           leave_active;
+    bit                           p_leave;  // P's leaving term: n - W >= t0
+    bit                           r_leave;  // R's leaving term: n - WR >= t0
     bit                           mask_a;
     bit                           mask_c;
     ram_addr_table_t              ram_addr;
@@ -253,6 +264,10 @@ module tb_vs_engine;
   longint results_slow = 0;
   longint results_big = 0;
   longint results_negative = 0;
+  longint results_coarse_p_only = 0;  // coarse, P leaving but R not yet (64 <= n - t0 < 128)
+  longint results_coarse_r_big = 0;  // coarse R above 2^29: more than 64 samples of energy
+  longint results_coarse_wr_edge = 0;  // coarse n - t0 = 127 or 128
+  longint bound_checks = 0;
   longint ram_checks = 0;
   longint mul_checks = 0;
   longint racc_checks = 0;
@@ -365,8 +380,8 @@ module tb_vs_engine;
     choice = rng.below(8);
     case (choice)
       0: return '0;
-      1: return THK_W'((255 * K_Q) >> 8);
-      default: return THK_W'((thresh * K_Q) >> 8);
+      1: return THK_W'((255 * SPEC_K_Q) >> 8);
+      default: return THK_W'((thresh * SPEC_K_Q) >> 8);
     endcase
   endfunction
 
@@ -392,6 +407,7 @@ module tb_vs_engine;
     frame_c f = new;
     int lag;
     int win;
+    int wr;
     int s_i;
     int s_q;
     int a_i;
@@ -400,7 +416,10 @@ module tb_vs_engine;
     int b_q;
     int c_i;
     int c_q;
+    int e_i;
+    int e_q;
     longint first;
+    longint first_r;
     longint rsc;
     f.t_start = t;
     f.n = n;
@@ -409,7 +428,9 @@ module tb_vs_engine;
     f.t0 = cur_t0;
     lag = cur_fine ? FINE_LAG : COARSE_LAG;
     win = cur_fine ? FINE_WIN : COARSE_WIN;
-    f.leave_active = (n - win >= cur_t0);
+    wr = cur_fine ? FINE_WR : COARSE_WR;
+    f.p_leave = (n - win >= cur_t0);
+    f.r_leave = (n - wr >= cur_t0);
     f.mask_a = (n - lag < 0);
     f.mask_c = (n - win - lag < 0);
     s_i = hist_i_at(n);
@@ -420,6 +441,9 @@ module tb_vs_engine;
     b_q = hist_q_at(n - win);
     c_i = hist_i_at(n - win - lag);
     c_q = hist_q_at(n - win - lag);
+    // E = x[n - WR], R's leaving sample: C in the coarse configuration, B in the fine
+    e_i = hist_i_at(n - wr);
+    e_q = hist_q_at(n - wr);
     // ring accesses of cycles 1 .. 4; a read whose operand is masked or whose
     // leaving term is inactive may be left out, but if issued it reads its address
     f.ram_addr[1] = ADDR_W'(n - lag);
@@ -427,8 +451,8 @@ module tb_vs_engine;
     f.ram_addr[3] = ADDR_W'(n - win - lag);
     f.ram_addr[CYC_WRITE] = ADDR_W'(n);
     f.ram_must[1] = !f.mask_a;
-    f.ram_must[2] = f.leave_active;
-    f.ram_must[3] = f.leave_active && !f.mask_c;
+    f.ram_must[2] = f.p_leave;
+    f.ram_must[3] = f.p_leave && !f.mask_c;
     f.wdata = {SAMPLE_W'(s_q), SAMPLE_W'(s_i)};
     // multiplier operands of cycles 2 .. 16 (the table's order; a pair in either order)
     for (int c = 0; c <= CYC_MUL_LAST; c++) begin
@@ -448,10 +472,10 @@ module tb_vs_engine;
     f.op_b[6]  = a_i;
     f.op_a[7]  = s_i;
     f.op_b[7]  = a_q;
-    f.op_a[8]  = b_i;
-    f.op_b[8]  = b_i;
-    f.op_a[9]  = b_q;
-    f.op_b[9]  = b_q;
+    f.op_a[8]  = e_i;
+    f.op_b[8]  = e_i;
+    f.op_a[9]  = e_q;
+    f.op_b[9]  = e_q;
     f.op_a[10] = b_i;
     f.op_b[10] = c_i;
     f.op_a[11] = b_q;
@@ -460,12 +484,15 @@ module tb_vs_engine;
     f.op_b[12] = c_i;
     f.op_a[13] = b_i;
     f.op_b[13] = c_q;
-    for (int c = CYC_LEAVE_FIRST; c <= CYC_LEAVE_LAST; c++) f.op_care[c] = f.leave_active;
-    // direct sums over k = max(t0, n-W+1) .. n
+    // E products (cycles 8, 9) carry R's leaving term, B * C (10 .. 13) P's
+    for (int c = CYC_LEAVE_FIRST; c <= CYC_LEAVE_LAST; c++)
+    f.op_care[c] = (c < CYC_LEAVE_FIRST + 2) ? f.r_leave : f.p_leave;
+    // direct sums: P over k = max(t0, n-W+1) .. n, R over k = max(t0, n-WR+1) .. n
     f.p_re = 0;
     f.p_im = 0;
     f.r = 0;
     first = (n - win + 1 > cur_t0) ? n - win + 1 : cur_t0;
+    first_r = (n - wr + 1 > cur_t0) ? n - wr + 1 : cur_t0;
     for (longint k = first; k <= n; k++) begin
       int k_i = hist_i_at(k);
       int k_q = hist_q_at(k);
@@ -473,9 +500,13 @@ module tb_vs_engine;
       int l_q = hist_q_at(k - lag);
       f.p_re += longint'(k_i * l_i + k_q * l_q);
       f.p_im += longint'(k_q * l_i - k_i * l_q);
+    end
+    for (longint k = first_r; k <= n; k++) begin
+      int k_i = hist_i_at(k);
+      int k_q = hist_q_at(k);
       f.r += longint'(k_i * k_i + k_q * k_q);
     end
-    rsc = cur_fine ? (f.r >>> FINE_SHIFT) : f.r;
+    rsc = cur_fine ? (f.r >>> SPEC_FINE_SHIFT) : f.r;
     f.r_scaled = rsc;
     f.th_r = longint'(thk) * rsc;
     f.op_a[14] = int'(thk);
@@ -595,6 +626,13 @@ module tb_vs_engine;
       fail($sformatf("sample %0d: R_scaled %0d, expected %0d", f.n, res.r_scaled, f.r_scaled));
     if (64'(res.th_r) != f.th_r)
       fail($sformatf("sample %0d: thR %0d, expected %0d (thK %0d)", f.n, res.th_r, f.th_r, thk));
+    // the specification's bounds, on the direct sums and on what the block presents
+    bound_checks++;
+    if (f.r_scaled > RSC_BOUND || 64'(res.r_scaled) > RSC_BOUND)
+      fail($sformatf(
+           "sample %0d: R_scaled %0d (direct %0d) above 2^30", f.n, res.r_scaled, f.r_scaled));
+    if (f.th_r >= THR_BOUND)
+      fail($sformatf("sample %0d: direct thR %0d not below 2^41", f.n, f.th_r));
     if (frame_end.valid !== 1'b1 || frame_end.idx !== f.idx || frame_end.fine !== f.fine)
       fail($sformatf(
            "frame_end_o valid %0b idx %0d fine %0d in cycle 18 of sample %0d",
@@ -606,12 +644,16 @@ module tb_vs_engine;
     results_checked++;
     if (f.fine) results_fine++;
     else results_coarse++;
-    if (f.leave_active && !f.mask_c) begin
+    if (f.r_leave && !f.mask_c) begin
       if (f.fine) results_fine_full++;
       else results_coarse_full++;
     end
     if (f.fine && f.mask_a) results_fine_mask_a++;
-    if (f.fine && f.leave_active && f.mask_c) results_fine_mask_c++;
+    if (f.fine && f.p_leave && f.mask_c) results_fine_mask_c++;
+    if (!f.fine && f.p_leave && !f.r_leave) results_coarse_p_only++;
+    if (!f.fine && f.r > COARSE_R_OLD_BOUND) results_coarse_r_big++;
+    if (!f.fine && (f.n - f.t0 == COARSE_WR - 1 || f.n - f.t0 == COARSE_WR))
+      results_coarse_wr_edge++;
     if (f.n >= IDX_WRAP) results_wrapped++;
     if (f.r >= (64'd1 << 32) || f.p_re >= (64'd1 << 32)) results_big++;
     if (f.p_re <= -(64'd1 << 28)) results_negative++;
@@ -1088,6 +1130,13 @@ module tb_vs_engine;
     if (results_back_to_back < 50_000 || results_slow < 5000)
       reasons = {reasons, " too few results at 16 or at slower rates;"};
     if (results_big < 100 || results_negative < 100) reasons = {reasons, " too few extreme sums;"};
+    if (results_coarse_p_only < 1000 || results_coarse_wr_edge < 20)
+      reasons = {reasons, " too few coarse results with P leaving and R not yet;"};
+    if (results_coarse_r_big < 100) reasons = {reasons, " too few coarse R above 2^29;"};
+    if (bound_checks == 0) reasons = {reasons, " bound checks did not run;"};
+    if (CFG.short_len != COARSE_LAG || CFG.fine_lag != FINE_LAG || CFG.fine_win != FINE_WIN ||
+        CFG.depth != DEPTH || CFG.clks_per_sample != PACE)
+      reasons = {reasons, " the package's default configuration is not the specification's;"};
     if (rail_samples < 1000) reasons = {reasons, " too few full-scale samples;"};
     if (restarts_fine < 50 || restarts_coarse < 50) reasons = {reasons, " too few restarts;"};
     if (arms < 10 || arm_samples < 2 || arms_in_flight < 5 || first_after_arm < 3)
@@ -1121,6 +1170,10 @@ module tb_vs_engine;
              rd_grants, rd_checked, rd_frozen);
     $display("engine: %0d RAM, %0d multiplier, %0d accumulator checks", ram_checks, mul_checks,
              racc_checks);
+    $display("engine: coarse %0d with P leaving and R not yet, %0d at n - t0 = 127 or 128,",
+             results_coarse_p_only, results_coarse_wr_edge);
+    $display("engine: %0d coarse R above 2^29, %0d bound checks", results_coarse_r_big,
+             bound_checks);
     if (errors > 0) reasons = {reasons, $sformatf(" %0d check(s) failed;", errors)};
     if (reasons != "") begin
       $display("TEST FAILED:%s", reasons);

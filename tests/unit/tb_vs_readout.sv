@@ -1,7 +1,9 @@
 // Unit bench of vs_readout: random headers and ring images behind a bench ring with
 // random grant delays, hosts of several speeds at random phase, every byte against
 // the specification's byte map (section "Readout"), the four-phase handshake rules,
-// abort by arm, reset in operation and the idle state after the last byte.
+// abort by arm, reset in operation and the idle state after the last byte. A clock-
+// exact reference of the handshake and the ring reads predicts ro_data_o, ro_valid_o,
+// ro_last_o and rd_req_o in every clock.
 
 module tb_vs_readout
   import vs_pkg::*;
@@ -24,6 +26,9 @@ module tb_vs_readout
   localparam int unsigned SPURIOUS_GUARD = 10;  // clocks between the last spurious pulse
                                                 // and a rising frozen_i
   localparam int unsigned HDR_BITS = $bits(vs_hdr_t);
+  // The byte map's constants as the specification states them.
+  localparam int unsigned SPEC_HDR_LEN = 33;
+  localparam logic [7:0] SPEC_FORMAT_ID = 8'h02;
 
   typedef enum int {
     HOST_FAST,
@@ -132,9 +137,13 @@ module tb_vs_readout
     die("global time-out");
   end
 
-  // ro_next as the block samples it at each rising edge.
+  // ro_next and rst_n as the block samples them at each rising edge.
   logic next_at_edge;
-  always @(posedge clk) next_at_edge <= ro_next;
+  logic rst_at_edge;
+  always @(posedge clk) begin
+    next_at_edge <= ro_next;
+    rst_at_edge  <= rst_n;
+  end
 
   // ---------------------------------------------------------------- capture state
   vs_hdr_t capture_hdr;
@@ -170,14 +179,14 @@ module tb_vs_readout
   // ---------------------------------------------------------------- byte map
   // The specification's header, then the samples oldest first, low byte first.
   function automatic void build_stream(input vs_hdr_t header);
-    logic [7:0] head[HDR_LEN];
+    logic [7:0] head[SPEC_HDR_LEN];
     logic [15:0] n_cap16;
     logic [23:0] cfo24;
     logic [7:0] check;
     n_cap16 = 16'(header.n_cap);
     cfo24 = {{(24 - CFO_W) {header.cfo[CFO_W-1]}}, header.cfo};
-    head[0] = FORMAT_ID;
-    head[1] = {4'b0000, header.short_cap, header.edge_max, header.overrun, header.clip};
+    head[0] = SPEC_FORMAT_ID;
+    head[1] = {4'b0000, header.short_cap, header.edge_rej, header.overrun, header.clip};
     {head[3], head[2]} = n_cap16;
     {head[5], head[4]} = header.b_pos;
     {head[7], head[6]} = header.p_pos;
@@ -190,11 +199,12 @@ module tb_vs_readout
     {head[28], head[27], head[26], head[25]} = header.fmag;
     head[29] = header.n_timeout;
     head[30] = header.n_reject;
+    head[31] = header.n_edge;
     check = '0;
-    for (int k = 0; k < HDR_LEN - 1; k++) check ^= head[k];
-    head[HDR_LEN-1] = check;
+    for (int k = 0; k < SPEC_HDR_LEN - 1; k++) check ^= head[k];
+    head[SPEC_HDR_LEN-1] = check;
     expect_bytes.delete();
-    for (int k = 0; k < HDR_LEN; k++) expect_bytes.push_back(head[k]);
+    for (int k = 0; k < SPEC_HDR_LEN; k++) expect_bytes.push_back(head[k]);
     for (int k = 0; k < int'(header.n_cap); k++) begin
       logic [WORD_W-1:0] word;
       word = ring_image[(int'(header.first_addr)+k)%DEPTH];
@@ -216,6 +226,219 @@ module tb_vs_readout
     // Mostly near the wrap, so that the capture crosses depth-1 -> 0.
     if (rng.range(0, 3) != 0) header.first_addr = ADDR_W'(DEPTH - rng.range(1, n_cap));
     return header;
+  endfunction
+
+  // ---------------------------------------------------------------- exact reference
+  // The handshake and the ring reads clock by clock (specification, "Readout", its
+  // timing diagram, and "Units", "The SRAM macro"). A clock's outputs follow from the
+  // inputs of the clock before, as the block's flops see them at the edge between:
+  // * frozen_i first high in clock F: header byte 0 on ro_data_o from F+1, and the
+  //   read of sample 0 requested from F+1;
+  // * a byte set in clock d: ro_valid_o high from the clock after the first clock
+  //   c >= d with sync_next low in c;
+  // * the rising edge of sync_next (high in clock r, low in r-1) while ro_valid_o is
+  //   high: ro_valid_o low from r+1, and the next byte on ro_data_o from r+1 if it is
+  //   a header byte, byte 1 or 2 of a sample, or byte 0 of a sample whose word is in
+  //   the readout's capture register; after the last byte all three outputs are 0;
+  // * a ring answer in clock w (two clocks after the grant g) is in the capture
+  //   register from w+1; a byte 0 waiting for it is on ro_data_o from w+2 = g+4;
+  // * the read of sample k+1 is requested from the clock in which byte 2 of sample k
+  //   appears on ro_data_o; a request is held until granted and low from the clock
+  //   after its grant;
+  // * an arm pulse in clock a: every output 0 and no request from a+1; an answer to a
+  //   read granted before it is not used.
+  typedef enum int {
+    REF_IDLE,
+    REF_SETUP,  // byte on ro_data_o, valid waits for sync_next low
+    REF_VALID,  // valid high, waiting for the rising edge
+    REF_FETCH,  // byte taken, the next waits for its sample word
+    REF_DONE
+  } ref_phase_e;
+
+  ref_phase_e ref_phase = REF_IDLE;
+  bit ref_valid = 1'b0;
+  logic [7:0] ref_data = '0;
+  bit ref_last = 1'b0;
+  bit ref_rd_valid = 1'b0;
+  int unsigned ref_rd_addr = 0;
+  bit ref_rd_wait = 1'b0;
+  bit ref_word_have = 1'b0;
+  logic [WORD_W-1:0] ref_word = '0;
+  int unsigned ref_byte = 0;  // stream index of the byte on ro_data_o
+  int unsigned ref_total = 0;
+  int unsigned ref_first = 0;
+  int unsigned ref_n_cap = 0;
+  bit ref_next_prev = 1'b0;  // sync_next of the clock before
+  // inputs of the previous clock, as driven
+  bit in_frozen = 1'b0;
+  bit in_arm = 1'b0;
+  bit in_ready = 1'b0;
+  bit in_rsp_valid = 1'b0;
+  logic [WORD_W-1:0] in_rsp_data = '0;
+  // exact checks and the latencies they covered
+  longint unsigned n_exact_checks = 0;
+  int unsigned n_exact_first = 0;  // byte 0 in the clock after frozen_i rose
+  int unsigned n_exact_rise = 0;
+  int unsigned n_exact_rise_late = 0;  // valid rise delayed by a high sync_next
+  int unsigned n_exact_drop = 0;
+  int unsigned n_exact_load_now = 0;  // next byte with the valid drop
+  int unsigned n_exact_load_word = 0;  // next byte after waiting for the ring
+  int unsigned n_exact_req = 0;  // requests raised
+  int unsigned n_exact_req_held = 0;  // clocks a request waited for its grant
+  int unsigned n_exact_abort = 0;
+
+  function automatic bit ref_byte_ready(input int unsigned index);
+    if (index < SPEC_HDR_LEN) return 1'b1;
+    if ((index - SPEC_HDR_LEN) % SAMPLE_BYTES != 0) return 1'b1;
+    return ref_word_have;
+  endfunction
+
+  function automatic logic [7:0] ref_byte_value(input int unsigned index);
+    int unsigned lane;
+    if (index < SPEC_HDR_LEN) return expect_bytes[index];
+    lane = (index - SPEC_HDR_LEN) % SAMPLE_BYTES;
+    return ref_word[8*lane+:8];
+  endfunction
+
+  function automatic void ref_reset();
+    ref_phase = REF_IDLE;
+    ref_valid = 1'b0;
+    ref_data = '0;
+    ref_last = 1'b0;
+    ref_rd_valid = 1'b0;
+    ref_rd_wait = 1'b0;
+    ref_word_have = 1'b0;
+    ref_next_prev = 1'b0;
+  endfunction
+
+  // One edge: the state of the clock after, from the inputs of the clock before and
+  // sync_next as sampled at the edge.
+  function automatic void ref_step(input bit sync_next);
+    bit rise;
+    bit grant;
+    bit word_have;
+    bit rd_wait;
+    bit rd_valid;
+    int unsigned next_byte;
+    bit dropped;
+    dropped = 1'b0;
+    rise = sync_next && !ref_next_prev;
+    ref_next_prev = sync_next;
+    grant = ref_rd_valid && in_ready;
+    if (ref_rd_valid && !in_ready && in_frozen && !in_arm) n_exact_req_held++;
+    if (in_arm || !in_frozen) begin
+      if (in_arm && ref_phase != REF_IDLE) n_exact_abort++;
+      ref_phase = REF_IDLE;
+      ref_valid = 1'b0;
+      ref_data = '0;
+      ref_last = 1'b0;
+      ref_rd_valid = 1'b0;
+      ref_rd_wait = 1'b0;
+      ref_word_have = 1'b0;
+      return;
+    end
+    word_have = ref_word_have;
+    rd_wait   = ref_rd_wait;
+    rd_valid  = ref_rd_valid;
+    if (grant) begin
+      rd_valid = 1'b0;
+      rd_wait  = 1'b1;
+    end
+    if (ref_rd_wait && in_rsp_valid) begin
+      word_have = 1'b1;
+      ref_word  = in_rsp_data;
+      rd_wait   = 1'b0;
+    end
+    next_byte = ref_byte + 1;
+    case (ref_phase)
+      REF_IDLE: begin
+        ref_total = expect_bytes.size();
+        ref_first = int'(capture_hdr.first_addr);
+        ref_n_cap = int'(capture_hdr.n_cap);
+        ref_byte  = 0;
+        ref_data  = ref_byte_value(0);
+        ref_last  = (ref_total == 1);
+        ref_phase = REF_SETUP;
+        word_have = 1'b0;
+        if (ref_n_cap > 0) begin
+          rd_valid = 1'b1;
+          ref_rd_addr = ref_first;
+          n_exact_req++;
+        end
+        n_exact_first++;
+      end
+      REF_SETUP: begin
+        if (!sync_next) begin
+          ref_valid = 1'b1;
+          ref_phase = REF_VALID;
+        end else begin
+          n_exact_rise_late++;
+        end
+      end
+      REF_VALID: begin
+        if (rise) begin
+          ref_valid = 1'b0;
+          dropped   = 1'b1;
+          n_exact_drop++;
+          if (ref_last) begin
+            ref_phase = REF_DONE;
+            ref_data  = '0;
+            ref_last  = 1'b0;
+          end else begin
+            ref_phase = REF_FETCH;
+          end
+        end
+      end
+      default: ;
+    endcase
+    // the next byte: with the drop if it is there, else as soon as its word is
+    if (ref_phase == REF_FETCH && next_byte < ref_total && ref_byte_ready(next_byte)) begin
+      if (dropped) n_exact_load_now++;
+      else n_exact_load_word++;
+      ref_byte  = next_byte;
+      ref_data  = ref_byte_value(next_byte);
+      ref_last  = (next_byte == ref_total - 1);
+      ref_phase = REF_SETUP;
+      if (next_byte >= SPEC_HDR_LEN && (next_byte - SPEC_HDR_LEN) % SAMPLE_BYTES == SAMPLE_BYTES - 1) begin
+        word_have = 1'b0;
+        if ((next_byte - SPEC_HDR_LEN) / SAMPLE_BYTES + 1 < ref_n_cap) begin
+          rd_valid = 1'b1;
+          ref_rd_addr = (ref_first + (next_byte - SPEC_HDR_LEN) / SAMPLE_BYTES + 1) % DEPTH;
+          n_exact_req++;
+        end
+      end
+    end
+    ref_word_have = word_have;
+    ref_rd_wait   = rd_wait;
+    ref_rd_valid  = rd_valid;
+  endfunction
+
+  // The outputs of this clock against the reference, exactly.
+  function automatic void ref_check(input logic valid, input logic [7:0] data, input logic last);
+    n_exact_checks++;
+    if (valid !== ref_valid || data !== ref_data || last !== ref_last) begin
+      fail($sformatf(
+           "ro_valid_o/ro_data_o/ro_last_o %b/%02h/%b, expected %b/%02h/%b (byte %0d, phase %s)",
+           valid,
+           data,
+           last,
+           ref_valid,
+           ref_data,
+           ref_last,
+           ref_byte,
+           ref_phase.name()
+           ));
+    end
+    if (rd_req.valid !== ref_rd_valid || (ref_rd_valid && int'(rd_req.addr) != ref_rd_addr)) begin
+      fail($sformatf(
+           "rd_req_o valid %b addr %0d, expected valid %b addr %0d",
+           rd_req.valid,
+           rd_req.addr,
+           ref_rd_valid,
+           ref_rd_addr
+           ));
+    end
+    if (valid && !prev_valid && ref_valid) n_exact_rise++;
   endfunction
 
   // ---------------------------------------------------------------- one clock
@@ -254,6 +477,10 @@ module tb_vs_readout
     data  = ro_data;
     last  = ro_last;
     n_clock_checks++;
+    // the exact reference: this clock's outputs from the inputs of the clock before
+    if (!rst_n || !rst_at_edge) ref_reset();
+    else ref_step(next_at_edge);
+    ref_check(valid, data, last);
 
     // ro_valid_o only with frozen_i, and low the clock after an arm pulse.
     if (valid && !drive_frozen) fail("ro_valid_o high while frozen_i is low");
@@ -347,10 +574,15 @@ module tb_vs_readout
     end
 
     prev_valid = valid;
-    prev_data  = data;
-    prev_last  = last;
-    prev_arm   = drive_arm;
-    drive_arm  = 1'b0;
+    prev_data = data;
+    prev_last = last;
+    prev_arm = drive_arm;
+    in_frozen = drive_frozen;
+    in_arm = drive_arm;
+    in_ready = ready_level;
+    in_rsp_valid = rd_rsp.valid;
+    in_rsp_data = rd_rsp.data;
+    drive_arm = 1'b0;
     @(negedge clk);
     clock_count++;
   endtask
@@ -585,17 +817,17 @@ module tb_vs_readout
       int unsigned n_cap;
       int unsigned total;
       n_cap = rng.range(1, 200);
-      total = HDR_LEN + SAMPLE_BYTES * n_cap;
+      total = SPEC_HDR_LEN + SAMPLE_BYTES * n_cap;
       capture(n_cap, host_mode_e'(rng.range(0, 2) == 1 ? HOST_IRREGULAR : HOST_FAST),
-              ready_mode_e'(rng.range(0, 2)), END_ARM, rng.range(0, 2) == 0 ? rng.range(0, HDR_LEN
-              ) : rng.range(0, total - 2));
+              ready_mode_e'(rng.range(0, 2)), END_ARM, rng.range(0, 2) == 0 ? rng.range(
+              0, SPEC_HDR_LEN) : rng.range(0, total - 2));
     end
     // Aborts while the last byte is valid (a slow host has not taken it yet).
     repeat (6) begin
       int unsigned n_cap;
       n_cap = rng.range(1, 6);
       capture(n_cap, HOST_SLOW, ready_mode_e'(rng.range(0, 2)), END_ARM,
-              HDR_LEN + SAMPLE_BYTES * n_cap);
+              SPEC_HDR_LEN + SAMPLE_BYTES * n_cap);
     end
     // A new capture right after an abort, then a few arm pulses while not frozen.
     capture(rng.range(1, 50), HOST_FAST, READY_RANDOM, END_COMPLETE, 0);
@@ -608,7 +840,7 @@ module tb_vs_readout
       int unsigned n_cap;
       n_cap = rng.range(1, 100);
       capture(n_cap, HOST_IRREGULAR, ready_mode_e'(rng.range(0, 2)), END_RESET, rng.range(
-              0, HDR_LEN + SAMPLE_BYTES * n_cap - 2));
+              0, SPEC_HDR_LEN + SAMPLE_BYTES * n_cap - 2));
       capture(rng.range(1, 20), HOST_FAST, READY_ALWAYS, END_COMPLETE, 0);
     end
     // Random mix.
@@ -624,7 +856,7 @@ module tb_vs_readout
         capture(n_cap, host, ready_mode_e'(rng.range(0, 2)), END_COMPLETE, 0);
       end else begin
         capture(n_cap, host, ready_mode_e'(rng.range(0, 2)), choice < 9 ? END_ARM : END_RESET,
-                rng.range(0, HDR_LEN + SAMPLE_BYTES * n_cap - 2));
+                rng.range(0, SPEC_HDR_LEN + SAMPLE_BYTES * n_cap - 2));
       end
     end
     ticks(10);
@@ -644,6 +876,11 @@ module tb_vs_readout
       die("resets, spurious pulses, negative offsets or wrapping captures not exercised");
     end
     if (n_done_checks == 0 || n_grant_checks == 0 || n_fall_checks == 0) die("checks did not run");
+    if (n_exact_checks < 1_000_000 || n_exact_first < 100 || n_exact_rise < 100_000 ||
+        n_exact_rise_late < 1000 || n_exact_drop < 100_000 || n_exact_load_now < 50_000 ||
+        n_exact_load_word < 1000 || n_exact_req < 30_000 || n_exact_req_held < 10_000 ||
+        n_exact_abort < 30)
+      die("exact handshake latencies not exercised");
     $display("checks: %0d clocks, %0d bytes, %0d last, %0d stable, %0d rises, %0d falls,",
              n_clock_checks, n_byte_checks, n_last_checks, n_stable_checks, n_rise_checks,
              n_fall_checks);
@@ -657,6 +894,13 @@ module tb_vs_readout
         n_header_wraps, n_aborts, n_aborts_valid_high, n_aborts_at_last);
     $display("        %0d resets, %0d spurious ro_next pulses, %0d negative offsets", n_resets,
              n_spurious, n_negative_cfo);
+    $display("exact:  %0d clocks against the reference; %0d first bytes, %0d valid rises",
+             n_exact_checks, n_exact_first, n_exact_rise);
+    $display(
+        "        (%0d clocks held by a high sync_next), %0d drops, next byte %0d with the drop,",
+        n_exact_rise_late, n_exact_drop, n_exact_load_now);
+    $display("        %0d after the ring; %0d requests, %0d clocks waiting for a grant, %0d aborts",
+             n_exact_load_word, n_exact_req, n_exact_req_held, n_exact_abort);
     $display("TEST PASSED");
     $finish;
   end

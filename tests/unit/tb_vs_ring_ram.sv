@@ -1,7 +1,8 @@
 // Unit bench of vs_ring_ram with the behavioral model of the SRAM macro: random
 // reads, writes and idle clocks against a bench memory, read data in the clock after
-// the read, both lanes, address wrap, neighbour lane untouched by a write, and
-// random-looking initial contents that the scoreboard never compares.
+// the read, both lanes, address wrap, random-looking initial contents, and the
+// macro's own array seen through a hierarchical reference: word a >> 1, lane a mod 2
+// at bits 23..0 or 55..32, every other bit of the macro untouched by a write.
 
 module tb_vs_ring_ram
   import vs_pkg::*;
@@ -18,6 +19,12 @@ module tb_vs_ring_ram
   localparam int unsigned INIT_READS = 1024;  // unwritten reads, distinct addresses
   localparam int unsigned RANDOM_CLOCKS = 300_000;
   localparam int unsigned WRAP_ZONE = 8;  // addresses either side of DEPTH-1 -> 0
+  // The macro's geometry and the ring's mapping onto it (specification, "Units",
+  // "The SRAM macro"), written here, not taken from the wrapper.
+  localparam int unsigned MACRO_WORDS = 2048;
+  localparam int unsigned MACRO_BITS = 64;
+  localparam int unsigned LANE_LSB[2] = '{0, 32};
+  localparam int unsigned SWEEP_PERIOD = 97;  // clocks between whole-array compares
 
   logic        clk;
   logic        rst_n;
@@ -52,6 +59,10 @@ module tb_vs_ring_ram
   int unsigned n_wrap_reads = 0;  // reads in a sweep crossing DEPTH-1 -> 0
   int unsigned n_reads_after_reset = 0;  // data written before a reset, read after it
   int unsigned n_resets = 0;
+  int unsigned n_array_reads = 0;  // read data against the macro's array, written or not
+  int unsigned n_array_writes = 0;  // written words checked bit for bit in the array
+  int unsigned n_array_sweeps = 0;  // whole-array compares against the bench's image
+  int unsigned n_array_unwritten = 0;  // reads of never-written samples checked exactly
 
   function automatic void die(input string reason);
     $display("TEST FAILED: %s", reason);
@@ -92,6 +103,40 @@ module tb_vs_ring_ram
   int unsigned last_write_addr = 0;
   // First-phase observation of unwritten contents.
   logic [WORD_W-1:0] init_data[$];
+  // The bench's image of the macro's 2048 x 64 array: its random contents at start,
+  // then every write merged into word a >> 1 under the mask of lane a mod 2 only.
+  logic [MACRO_BITS-1:0] macro_image[MACRO_WORDS];
+  logic [WORD_W-1:0] read_array_expect = '0;
+  bit read_array_unwritten = 1'b0;
+
+  function automatic logic [WORD_W-1:0] image_sample(input int unsigned addr);
+    return macro_image[addr>>1][LANE_LSB[addr%2]+:WORD_W];
+  endfunction
+
+  // The macro's word after a write of wdata at ring address addr: only the 24 bits
+  // of its lane change; the padding above each lane and the other lane keep theirs.
+  function automatic logic [MACRO_BITS-1:0] image_write(input int unsigned addr,
+                                                        input logic [WORD_W-1:0] wdata);
+    logic [MACRO_BITS-1:0] word;
+    word = macro_image[addr>>1];
+    word[LANE_LSB[addr%2]+:WORD_W] = wdata;
+    return word;
+  endfunction
+
+  task automatic check_array_word(input int unsigned word, input string what);
+    logic [MACRO_BITS-1:0] got;
+    got = dut.u_macro.store[word];
+    if (got !== macro_image[word]) begin
+      fail($sformatf(
+           "%s: macro word %0d holds %016h, expected %016h", what, word, got, macro_image[word]));
+      macro_image[word] = got;  // report a corruption once
+    end
+  endtask
+
+  task automatic sweep_array(input string what);
+    n_array_sweeps++;
+    for (int unsigned word = 0; word < MACRO_WORDS; word++) check_array_word(word, what);
+  endtask
 
   // Compare the answer to the read of the previous clock. Called 1 ps after the
   // next request is driven, so an answer that follows the new request fails.
@@ -103,13 +148,25 @@ module tb_vs_ring_ram
            rsp.valid,
            read_pending ? "read" : "write or idle clock"
            ));
+    end else if (read_pending && rsp.rdata !== read_array_expect) begin
+      fail($sformatf(
+           "read of %0d (word %0d, lane %0d): data %06h, the macro's array holds %06h",
+           read_addr,
+           read_addr >> 1,
+           read_addr % 2,
+           rsp.rdata,
+           read_array_expect
+           ));
     end else if (read_pending && read_compare) begin
+      n_array_reads++;
       n_reads_compared++;
       n_reads_lane[read_addr%2]++;
       if (rsp.rdata !== read_expect) begin
         fail($sformatf("read of %0d: data %06h, expected %06h", read_addr, rsp.rdata, read_expect));
       end
     end else if (read_pending) begin
+      n_array_reads++;
+      if (read_array_unwritten) n_array_unwritten++;
       init_data.push_back(rsp.rdata);
     end
   endfunction
@@ -140,6 +197,8 @@ module tb_vs_ring_ram
     read_compare = compare;
     read_addr = addr;
     if (valid && !write) begin
+      read_array_expect = image_sample(addr);
+      read_array_unwritten = !model_written[addr];
       if (compare && !model_written[addr])
         die("bench error: compared read of an unwritten address");
       read_expect = model_mem[addr];
@@ -158,9 +217,17 @@ module tb_vs_ring_ram
       model_mem[addr] = wdata;
       model_write_stamp[addr] = 64'(n_writes);
       if (!model_written[addr]) written_list.push_back(addr);
-      model_written[addr] = 1'b1;
+      model_written[addr]  = 1'b1;
+      macro_image[addr>>1] = image_write(addr, wdata);
     end
     @(negedge clk);
+    // the macro's array after the edge: the written word bit for bit, and now and
+    // then every word (a write to the wrong word or lane changes another one)
+    if (valid && write) begin
+      n_array_writes++;
+      check_array_word(addr >> 1, $sformatf("write of %06h at %0d", wdata, addr));
+    end
+    if (clock_count % SWEEP_PERIOD == 0) sweep_array("array compare");
   endtask
 
   task automatic idle();
@@ -312,6 +379,9 @@ module tb_vs_ring_ram
     req   = '0;
     rst_n = 1'b0;
     @(negedge clk);
+    // the macro's power-up contents as the bench's starting image
+    for (int unsigned word = 0; word < MACRO_WORDS; word++)
+    macro_image[word] = dut.u_macro.store[word];
     repeat (4) begin
       idle();
       if (rsp.valid !== 1'b0) fail("rsp_o.valid not 0 in reset");
@@ -327,6 +397,7 @@ module tb_vs_ring_ram
     // Everything written is still there.
     foreach (written_list[k]) read(written_list[k]);
     idle();
+    sweep_array("final array compare");
 
     if (n_errors != 0) die($sformatf("%0d errors, first: %s", n_errors, first_error));
     if (n_reads_lane[0] < 1000 || n_reads_lane[1] < 1000) die("both lanes not exercised");
@@ -335,6 +406,9 @@ module tb_vs_ring_ram
     if (n_wrap_reads < 100 || n_idle_junk < 1000) die("wrap or idle cases not exercised");
     if (n_resets < 5 || n_reads_after_reset < 100) die("reset in operation not exercised");
     if (written_list.size() < DEPTH * 9 / 10) die("too few addresses written");
+    if (n_array_reads < 100_000 || n_array_unwritten < INIT_READS || n_array_writes < 100_000 ||
+        n_array_sweeps < 1000)
+      die("the macro's array was not checked enough");
     $display(
         "checks: %0d response clocks, %0d reads compared (lane 0 %0d, lane 1 %0d), %0d writes,",
         n_rsp_checks, n_reads_compared, n_reads_lane[0], n_reads_lane[1], n_writes);
@@ -343,6 +417,8 @@ module tb_vs_ring_ram
     $display("        %0d junk idle requests, %0d resets, %0d reads of data from before a reset,",
              n_idle_junk, n_resets, n_reads_after_reset);
     $display("        %0d of %0d addresses written", written_list.size(), DEPTH);
+    $display("        macro array: %0d reads (%0d never written), %0d written words, %0d sweeps",
+             n_array_reads, n_array_unwritten, n_array_writes, n_array_sweeps);
     $display("TEST PASSED");
     $finish;
   end
