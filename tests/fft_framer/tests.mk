@@ -48,3 +48,65 @@ ff_unit_derot_SRC := tests/fft_framer/unit/tb_ff_derot.sv
 SIM_TESTS += ff_unit_derot
 ff_unit_derot_BENCH := ff_unit_derot
 TESTS += ff_unit_derot
+
+# Unit benches of the front end, the ring and the framer with its loader; the bench's
+# name is the test's name, the helper package comes first.
+FF_TB_PKG := tests/fft_framer/unit/ff_tb_pkg.sv
+BENCHES += ff_unit_front
+ff_unit_front_BLOCK := fft_framer
+ff_unit_front_TOP := tb_ff_front
+ff_unit_front_SRC := $(FF_TB_PKG) tests/fft_framer/unit/tb_ff_front.sv
+SIM_TESTS += ff_unit_front
+ff_unit_front_BENCH := ff_unit_front
+TESTS += ff_unit_front
+
+BENCHES += ff_unit_ring
+ff_unit_ring_BLOCK := fft_framer
+ff_unit_ring_TOP := tb_ff_ring
+ff_unit_ring_SRC := $(FF_TB_PKG) tests/fft_framer/unit/tb_ff_ring.sv
+SIM_TESTS += ff_unit_ring
+ff_unit_ring_BENCH := ff_unit_ring
+TESTS += ff_unit_ring
+
+# The framer with its loader, ring and derotator, at the default cp_len, at 0 and at
+# the largest legal value (one build each).
+FF_FRAMER_SRC := $(FF_TB_PKG) tests/fft_framer/unit/tb_ff_framer.sv
+BENCHES += ff_unit_framer ff_unit_framer_cp0 ff_unit_framer_cp496
+ff_unit_framer_BLOCK := fft_framer
+ff_unit_framer_TOP := tb_ff_framer
+ff_unit_framer_SRC := $(FF_FRAMER_SRC)
+ff_unit_framer_cp0_BLOCK := fft_framer
+ff_unit_framer_cp0_TOP := tb_ff_framer
+ff_unit_framer_cp0_SRC := $(FF_FRAMER_SRC)
+ff_unit_framer_cp0_FLAGS := -GCP_LEN=0
+ff_unit_framer_cp496_BLOCK := fft_framer
+ff_unit_framer_cp496_TOP := tb_ff_framer
+ff_unit_framer_cp496_SRC := $(FF_FRAMER_SRC)
+ff_unit_framer_cp496_FLAGS := -GCP_LEN=496
+SIM_TESTS += ff_unit_framer ff_unit_framer_cp0 ff_unit_framer_cp496
+ff_unit_framer_BENCH := ff_unit_framer
+ff_unit_framer_cp0_BENCH := ff_unit_framer_cp0
+ff_unit_framer_cp0_ARGS := +list=ff_unit_framer_cp0
+ff_unit_framer_cp496_BENCH := ff_unit_framer_cp496
+ff_unit_framer_cp496_ARGS := +list=ff_unit_framer_cp496
+TESTS += ff_unit_framer ff_unit_framer_cp0 ff_unit_framer_cp496
+
+# Top level against the model: one bench at the default cp_len, one at cp_len = 0.
+FF_TOP_SRC := $(FF_TB_PKG) tests/fft_framer/top/tb_ff_top.sv
+BENCHES += ff_top ff_top_cp0
+ff_top_BLOCK := fft_framer
+ff_top_TOP := tb_ff_top
+ff_top_SRC := $(FF_TOP_SRC)
+ff_top_cp0_BLOCK := fft_framer
+ff_top_cp0_TOP := tb_ff_top
+ff_top_cp0_SRC := $(FF_TOP_SRC)
+ff_top_cp0_FLAGS := -GCP_LEN=0
+$(foreach t,frames stream sustain stall sqnr corners,\
+  $(eval SIM_TESTS += ff_top_$(t))$(eval ff_top_$(t)_BENCH := ff_top)\
+  $(eval ff_top_$(t)_ARGS := +test=$(t))$(eval TESTS += ff_top_$(t)))
+$(foreach t,stream sustain,\
+  $(eval SIM_TESTS += ff_top_$(t)_cp0)$(eval ff_top_$(t)_cp0_BENCH := ff_top_cp0)\
+  $(eval ff_top_$(t)_cp0_ARGS := +test=$(t))$(eval TESTS += ff_top_$(t)_cp0))
+ff_top_stream_TIMEOUT := 900
+ff_top_stream_cp0_TIMEOUT := 900
+ff_top_stall_TIMEOUT := 900
