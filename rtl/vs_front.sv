@@ -182,6 +182,11 @@ module vs_front
   ) |-> $past(
       smp_valid_i
   ) && !smp_o.valid);
+  // Sticky until arm: a flag falls only in the clock after an arm pulse.
+  a_clip_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(clip_o) |-> $past(arm_i));
+  a_overrun_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(overrun_o) |-> $past(arm_i));
   a_arm_clears :
   assert property (@(posedge clk) disable iff (!rst_n) arm_i |=> !overrun_o && (clip_o == $past(
       smp_valid_i && full_scale

@@ -391,6 +391,49 @@ module vs_readout
       load_byte && load_last |->
       (chk_loaded_q + 1'b1 == CHK_HDR_LEN + CHK_SMP_BYTES * CHK_W'(hdr_i.n_cap)))
   else $error("vs_readout: stream is not HDR_LEN + 3 * N_CAP bytes");
+
+  // On the pins: ro_last_o exactly with the final byte, counted as the bytes the
+  // host has taken (ro_valid_o falling without an abort), and nothing after the
+  // final byte until the next arm.
+  logic [CHK_W-1:0] chk_taken_q;
+  logic             chk_done_q;
+  logic             chk_valid_q;
+  logic             chk_last_q;
+  logic             chk_abort_q;
+  logic             chk_taken;
+
+  assign chk_taken = chk_valid_q && !ro_valid_o && !chk_abort_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_taken_q <= '0;
+      chk_done_q  <= 1'b0;
+      chk_valid_q <= 1'b0;
+      chk_last_q  <= 1'b0;
+      chk_abort_q <= 1'b1;
+    end else begin
+      chk_valid_q <= ro_valid_o;
+      chk_last_q  <= ro_last_o;
+      chk_abort_q <= abort;
+      if (abort) begin
+        chk_taken_q <= '0;
+        chk_done_q  <= 1'b0;
+      end else if (chk_taken) begin
+        chk_taken_q <= chk_taken_q + 1'b1;
+        if (chk_last_q) chk_done_q <= 1'b1;
+      end
+    end
+  end
+
+  a_last_on_final_byte :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ro_valid_o |-> ro_last_o == (chk_taken_q + 1'b1 == CHK_HDR_LEN + CHK_SMP_BYTES * CHK_W'(hdr_i.n_cap)))
+  else $error("vs_readout: ro_last_o not exactly on the final byte");
+
+  a_silent_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_done_q |-> !ro_valid_o && !ro_last_o && (ro_data_o == '0))
+  else $error("vs_readout: a byte after the final one before arm");
 `endif
 
 endmodule
