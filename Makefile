@@ -35,7 +35,7 @@ RTL_F := $(volley_sync_RTL_F)
 RTL_SIM_F := $(volley_sync_SIM_F)
 MODEL_SRC := $(volley_sync_CSRC)
 MODEL_HDR := $(volley_sync_CHDR)
-SV_ALL = $(shell find rtl tests formal -name '*.sv' 2>/dev/null | sort)
+SV_ALL = $(shell find rtl tests -name '*.sv' | sort)
 
 # Simulation: random initial state, assertions on, no host-specific code.
 VERILATOR ?= verilator
@@ -93,6 +93,10 @@ include tests/tests.mk
 # Companion blocks register themselves, their benches and their tests here.
 include $(sort $(wildcard tests/*/tests.mk))
 
+# Sign-off checks of the release: proofs, coverage, planted faults.
+include $(wildcard tests/formal/formal.mk tests/coverage/coverage.mk tests/mutants/mutants.mk \
+  tests/gl/gl.mk)
+
 $(foreach b,$(BENCHES),$(eval $(call BENCH_RULE,$(b))))
 $(foreach t,$(SIM_TESTS),$(eval $(call TEST_RULE,$(t))))
 .PHONY: $(addprefix test-,$(TESTS)) $(addprefix lint-,$(BLOCKS)) $(addprefix elab-,$(BLOCKS))
@@ -122,14 +126,20 @@ $(addprefix elab-,$(BLOCKS)): elab-%:
 
 # ------------------------------------------------------------------ pnr
 # The stock OpenROAD flow on IHP SG13G2, outside the per-landing CI; results,
-# reports and logs in build/pnr/.
+# reports and logs in build/pnr/ (volley_sync) and build/pnr-<block>/.
 NUM_CORES ?= $(JOBS)
-pnr:
+volley_sync_FLOW := flow/config.mk
+fft_framer_FLOW := flow/fft_framer/config.mk
+agc_loop_FLOW := flow/agc_loop/config.mk
+.PHONY: $(addprefix pnr-,$(BLOCKS))
+pnr: pnr-volley_sync
+
+$(addprefix pnr-,$(BLOCKS)): pnr-%:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -n "$${PDK_ROOT:-}" || { echo "pnr: PDK_ROOT is not set"; exit 1; }
-	@mkdir -p $(BUILD)/pnr
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr NUM_CORES=$(NUM_CORES)
+	@mkdir -p $(BUILD)/$(if $(filter volley_sync,$*),pnr,pnr-$*)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$($*_FLOW) \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/$(if $(filter volley_sync,$*),pnr,pnr-$*) NUM_CORES=$(NUM_CORES)
 
 # ------------------------------------------------------------------ tests
 # volley_sync's model programs, built in build/model/.

@@ -2,7 +2,8 @@
 // configuration with the bound checker, the edge monitor and the test selection
 // +test=e2e|corners|stream|targets|arm|transients|after_transient (transients with
 // +classes=impulse,ringing,burst,noise). Seed names come from the folder given by
-// +cases=<dir>, by default ../../tests/cases (the bench runs in build/<test>/).
+// +cases=<dir>, by default ../../tests/cases (the bench runs in build/<test>/). With
+// GATE_LEVEL the block is its synthesized netlist: pins only, no bound checker.
 
 module tb_top;
   import vs_pkg::*;
@@ -23,6 +24,29 @@ module tb_top;
 
   tb_top_if bus (.clk(clk));
 
+`ifdef GATE_LEVEL
+  // The netlist has no parameters: it is the default configuration.
+  volley_sync dut (
+      .clk        (clk),
+      .rst_n      (bus.rst_n),
+      .smp_valid_i(bus.smp_valid_i),
+      .smp_i_i    (bus.smp_i_i),
+      .smp_q_i    (bus.smp_q_i),
+      .arm_i      (bus.arm_i),
+      .thresh_i   (bus.thresh_i),
+      .ro_next_i  (bus.ro_next_i),
+      .det_o      (bus.det_o),
+      .sym_start_o(bus.sym_start_o),
+      .cfo_o      (bus.cfo_o),
+      .cfo_valid_o(bus.cfo_valid_o),
+      .frozen_o   (bus.frozen_o),
+      .clip_o     (bus.clip_o),
+      .overrun_o  (bus.overrun_o),
+      .ro_data_o  (bus.ro_data_o),
+      .ro_valid_o (bus.ro_valid_o),
+      .ro_last_o  (bus.ro_last_o)
+  );
+`else
   volley_sync #(
       .CFG(VS_CFG_DEFAULT)
   ) dut (
@@ -45,7 +69,9 @@ module tb_top;
       .ro_valid_o (bus.ro_valid_o),
       .ro_last_o  (bus.ro_last_o)
   );
+`endif
 
+`ifndef GATE_LEVEL
   // P and R of every result against the model, for the whole run of every test; the
   // engine idle after every arm pulse.
   bind volley_sync vs_top_checker u_top_checker (
@@ -64,6 +90,11 @@ module tb_top;
       .cordic_req_i(cordic_req),
       .cordic_rsp_i(cordic_rsp)
   );
+`else
+  // A netlist's correlator results and arm pulse are not visible: each expected
+  // result is dropped at its edge unchecked, so the pins alone decide the test.
+  longint unsigned n_results_unseen = 0;
+`endif
 
   tb_env             env;
   tb_transient_tests tests;
@@ -72,6 +103,12 @@ module tb_top;
   // The monitor: counts the edges and checks every output at every edge.
   always @(posedge clk) begin
     bus.edge_num = bus.edge_num + 1;
+`ifdef GATE_LEVEL
+    while (exp_results.size() > 0 && exp_results[0].edge_num <= bus.edge_num) begin
+      void'(exp_results.pop_front());
+      n_results_unseen++;
+    end
+`endif
     if (env != null) env.sb.on_edge(bus.edge_num);
     if (bus.edge_num > edge_limit)
       abort($sformatf("global cycle limit of %0d clocks reached", edge_limit));
@@ -130,13 +167,18 @@ module tb_top;
     env.wait_settled();
     repeat (4) @(negedge clk);
     if (exp_results.size() != 0) fail($sformatf("%0d results never came", exp_results.size()));
-    if (n_results != n_ran - n_ran_cancelled)
-      fail($sformatf("%0d results for %0d frames that ran", n_results, n_ran - n_ran_cancelled));
     if (tests.n_parts_run != tests.n_parts_planned)
       fail($sformatf("%0d of %0d parts of the test ran", tests.n_parts_run, tests.n_parts_planned));
+`ifndef GATE_LEVEL
+    if (n_results != n_ran - n_ran_cancelled)
+      fail($sformatf("%0d results for %0d frames that ran", n_results, n_ran - n_ran_cancelled));
     if (n_results == 0) fail("the bind checker compared no result");
     if (n_arm_pulses != longint'(env.arm_drv.n_arms))
       fail($sformatf("%0d arm pulses seen for %0d arms", n_arm_pulses, env.arm_drv.n_arms));
+`else
+    $display("tb_top: %s: gate level, %0d results and %0d arm pulses internal, not compared",
+             test_name, n_results_unseen, env.arm_drv.n_arms);
+`endif
     $display("tb_top: %s: %0d edges checked, %0d strobes (%0d accepted, %0d early), %0d arms",
              test_name, env.sb.n_edges_checked, env.pred.n_strobes, env.pred.n_accepted,
              env.pred.n_early, env.arm_drv.n_arms);
