@@ -19,10 +19,12 @@ a window with start offset o has d = o + m, where
 ==============  ========================================
 window          o = start - B
 ==============  ========================================
-reference 0     -1024
-reference 1     -512
-payload k       cp_len + (k - 1)(512 + cp_len)
+reference 0     -1024 - b
+reference 1     -512 - b
+payload k       cp_len - b + (k - 1)(512 + cp_len)
 ==============  ========================================
+
+with b = min(cp_backoff, cp_len) the back-off of section *Windows*.
 
 Derotation phase
 ----------------
@@ -41,7 +43,8 @@ and the phase is continuous across windows, cyclic prefixes and
 dropped windows, because it depends on d alone.
 
 The RTL does not multiply: at the pulse it forms the start phase of
-the first window and the window steps ``cfo * 512`` and
+the first window (``cfo * (1024 + b)``, ``cfo * (512 + b)`` or
+``-cfo * (cp_len - b)``) and the window steps ``cfo * 512`` and
 ``cfo * (512 + cp_len)`` (shift-and-add of a constant), keeps the start
 phase of the next window in sequence (advanced also past a dropped
 window), and steps ``phi -= cfo`` (mod 2^25) from one sample of a

@@ -6,7 +6,8 @@ is the shipped configuration. The tests build a second one, the same
 with cp_len = 0, for back-to-back symbols (declared in the bench). The
 widths of the datapath are package constants derived for this geometry
 (section *Bit-true arithmetic*); a field may only move inside its legal
-range.
+range; ``ff_framer`` stops elaboration with an error on a field outside
+it.
 
 ================  =======  ============  ===============================================
 field             default  legal range   meaning
@@ -18,18 +19,58 @@ fft_len           512      512           transform size, element C's symbol leng
 ring_depth        2048     2048          lookback ring, samples (one macro)
 drop_margin       16       16            samples of slack kept before the ring
                                          overwrites a window's first sample
+cp_backoff        8        0 .. 16       samples every window starts before its nominal
+                                         place, into the cyclic prefix; the back-off
+                                         is b = min(cp_backoff, cp_len)
 ================  =======  ============  ===============================================
 
+Why a back-off of 8: volley_sync's boundary is within 8 samples of
+the truth (its timing target), and a late boundary without back-off
+puts the next symbol's first samples into the window (section
+*Windows*). Eight samples cover the whole late half of that target
+and leave cp_len - 8 = 120 samples of the default prefix for the
+channel's delay spread and an early boundary. Every sample of back-off
+also costs one sample of ring margin (below), hence the limit of 16.
+
 Why cp_len stops at 496: at the pulse the oldest sample of reference
-window 0 lies 1,536 + cp_len samples back, and a window may start
+window 0 lies 1,536 + cp_len + b samples back, and a window may start
 loading only while that distance is at most ring_depth - drop_margin =
-2,032 (section *Framing*). The first ring read comes within 6 clocks of
-the pulse, before the next sample can be accepted, so every cp_len up
-to 496 frames both references. With ``ref_windows_i`` = 1 the limit
-would be 1,008 and with 0 it would be unlimited, but the configuration
-is checked against the worst case. volley_sync allows cp_len up to
-511; a system with cp_len in 497 .. 511 loses reference window 0
-(dropped, flagged, counted) and keeps everything else.
+2,032 (section *Framing*). Without back-off that gives cp_len <= 496;
+the back-off takes b samples of it, and every sample written between
+the pulse and reference 0's ``win_o`` takes one more, so both
+references are kept while cp_len + b <= 496 - (samples written). How
+far cp_len may go depends on what the pulse finds (16 clocks per
+sample, consumer always ready):
+
+==========================================  ===============  =======  ========  ===========  ===========
+the pulse finds                             win_o within     samples  cp_len    both refs    both refs
+                                            (clocks)         written  + b <=    cp_backoff   cp_backoff
+                                                                                = 8          = 16
+==========================================  ===============  =======  ========  ===========  ===========
+framer idle, a buffer free, pulse in        3                0        496       0 .. 488     0 .. 480
+cycle 1 (volley_sync's)
+the same, pulse in cycle 15, or in cycle 0  3                1        495       0 .. 487     0 .. 479
+of the next sample
+a load in progress (a restart in LOAD)      560 + 3          36       460       0 .. 452     0 .. 444
+both buffers holding windows (a pulse       4,662 + 514 + 4  324      172       0 .. 164     0 .. 156
+during the previous pulse's backlog, or
+shortly after its last window was loaded)
+==========================================  ===============  =======  ========  ===========  ===========
+
+(In every row the limit lies above cp_backoff, so b = cp_backoff
+there; with cp_backoff = 0 the limits are those of the fourth column.)
+The last row waits for the older buffer's transform and unload. So,
+with the default back-off, both references are guaranteed for cp_len
+0 .. 164 (0 .. 156 at cp_backoff = 16). Above it reference 0 may be
+dropped (``drop_o``, counted), and above 496 - cp_backoff (488 by
+default) it always is; reference 1 and the payload windows are kept
+for every legal cp_len and cp_backoff (reference 1 has 512 samples more
+of margin). With ``ref_windows_i`` = 1 each limit moves up by 512 and
+with 0 there is none, but the configuration is checked against the
+worst case. The legal range of cp_len stays 0 .. 496, the limit
+without back-off. volley_sync allows cp_len up to 511; from
+497 - cp_backoff (489 by default) to 511 the framer loses reference
+window 0 (dropped, flagged, counted) and keeps everything else.
 
 Run-time settings (``ref_windows_i``, ``sym_count_i``, ``inverse_i``,
 ``enable_i``) are ports, not fields, so one build covers every mode.

@@ -44,7 +44,10 @@ SETTLE   one clock, so that ``ld_ready_i`` reflects the finished load
 =======  =====================================================================
 
 With D = (wr_idx - ws) read as a signed 16-bit difference (wr_idx the
-last written sample, ``fill`` the samples written since reset):
+last written sample, ``fill`` the samples written since reset; ws the
+window's first sample, back-off included, so that for the same wr_idx
+D is b = min(cp_backoff, cp_len) larger than for the nominal window,
+and every window becomes ready b samples earlier):
 
 * *ready*: D >= 511, the window's last sample is written;
 * *present*: ``fill >= D + 1``, its first sample was written since reset;

@@ -4,25 +4,45 @@ Windows, ring and buffers
 Window geometry
 ---------------
 
-With s0 the pulse's sample and B = s0 - 512 - cp_len the boundary
-(the first sample after element C, the start of payload symbol 1's
-cyclic prefix):
+With s0 the pulse's sample, B = s0 - 512 - cp_len the boundary (the
+first sample after element C, the start of payload symbol 1's cyclic
+prefix) and b = min(cp_backoff, cp_len) the back-off (section
+*Configuration*), every window starts b samples before its nominal
+place:
 
 .. code-block:: text
 
-   ... | C1 (copy 1)        | C2 (copy 2)        | CP | payload 1         | CP | payload 2         | ...
-       B-1024          B-513 B-512           B-1 B    B+cp            s0-1 s0   s0+cp      s0+cp+511
-       |<--- ref window 0 ->|<--- ref window 1 ->|    |<--- payload 1 --->|    |<--- payload 2 --->|
-                                                                           ^ pulse (refers to s0)
+   ... C0 (guard)      | C1 (copy 1)         | C2 (copy 2)         | CP   | payload 1           | CP   | payload 2
+                        B-1024          B-513 B-512             B-1 B      B+cp             s0-1 s0     s0+cp
+                    |<--- ref window 0 -->|<--- ref window 1 --->|     |<--- payload 1 ----->|      |<--- payload 2
+                    B-1024-b                               B-1-b       B+cp-b          s0-1-b       s0+cp-b
+                    |<b>|                                              |<b>|                     ^ pulse (refers to s0)
 
-==============  =====  ===================================  ====================
-window          kind   samples                              start - s0
-==============  =====  ===================================  ====================
-reference 0     REF 0  [B - 1024, B - 513]                  -1536 - cp_len
-reference 1     REF 1  [B - 512, B - 1]                     -1024 - cp_len
-payload k >= 1  PAY k  [s0 - 512 + (k-1)(512 + cp_len),     -512 + (k-1)(512 +
-                       ... + 511]                           cp_len)
-==============  =====  ===================================  ====================
+==============  =====  ==========================================  =========================
+window          kind   samples                                     start - s0
+==============  =====  ==========================================  =========================
+reference 0     REF 0  [B - 1024 - b, B - 513 - b]                 -1536 - cp_len - b
+reference 1     REF 1  [B - 512 - b, B - 1 - b]                    -1024 - cp_len - b
+payload k >= 1  PAY k  [s0 - 512 + (k-1)(512 + cp_len) - b,        -512 + (k-1)(512 +
+                       ... + 511]                                  cp_len) - b
+==============  =====  ==========================================  =========================
+
+Why the back-off: volley_sync's boundary may be late by up to 8
+samples (its timing target). A window placed exactly at a late boundary
+takes the first samples of the next symbol (inter-symbol
+interference: about -22 dB EVM one sample late, -15 dB five samples
+late). A window moved b samples into the cyclic prefix takes none as
+long as the boundary is at most b late, less the channel's delay
+spread; an early boundary moves it further into the prefix. Inside the
+prefix the window is a cyclic shift of the symbol, so its bins differ
+from those of the unshifted window only by a known linear phase
+(section *Interface*). A payload window backs into its own cyclic
+prefix; reference 1 backs into the end of copy 1, reference 0 into the
+end of the copy before it (volley_sync's preamble has three copies of
+C, the first a guard), and C is periodic, so both are the same cyclic
+shift. A frame with no copy before copy 1 puts its b samples before
+element C into reference 0. At cp_len = 0 there is no prefix, b = 0
+and the windows are the nominal ones.
 
 ``ref_windows_i`` = 2 frames references 0 and 1, = 1 reference 1 only
 (the newer copy), = 0 none. Then payload 1, 2, ... up to
@@ -32,7 +52,8 @@ and every window is delivered in that order.
 
 At the pulse, references 0 and 1 and payload 1 are already in the
 ring: the backlog. Payload k >= 2 is framed in real time: it becomes
-ready when its last sample has been written.
+ready when its last sample, s0 - 512 + (k-1)(512 + cp_len) - b + 511,
+has been written, b samples before the symbol's own last sample.
 
 Lookback ring
 -------------

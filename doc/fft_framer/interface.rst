@@ -59,6 +59,29 @@ The 512 values of a window leave in order of k, with the same kind,
 index, exponent and inverse bit, the last with ``out_last_o``; windows
 never interleave and never leave partially.
 
+Phase of the bins
+-----------------
+
+Every window starts b = min(cp_backoff, cp_len) samples before its
+nominal place (section *Windows*), inside the cyclic prefix, so it is
+the nominal window cyclically delayed by b samples. The derotation
+does not undo this (every sample is rotated by its own index
+relative to B), so bin k of every window, reference and payload,
+carries a known linear phase against the nominal window:
+
+.. code-block:: text
+
+   X_out[k] = X_nominal[k] * exp(-j 2 pi k b / 512)     forward transform
+   X_out[k] = X_nominal[k] * exp(+j 2 pi k b / 512)     inverse transform
+
+A consumer that divides payload bins by reference bins of the same
+pulse (a channel estimate from element C) sees the factor cancel; one
+that equalizes with a channel known otherwise multiplies bin k by
+exp(+j 2 pi k b / 512) (forward). A boundary that is tau samples late
+leaves the window at tau - b from the nominal one: no inter-symbol
+interference while tau <= b, less the channel's delay spread, and a
+further exp(+j 2 pi k tau / 512) on every bin.
+
 Integration requirements
 ------------------------
 

@@ -33,18 +33,24 @@ or better).
 
 Backlog at the pulse (two references and payload 1, all in the ring):
 reference 0 is delivered by pulse + 5,736, reference 1 by + 10,402,
-payload 1 by + 15,068. Payload 2 becomes ready 8,192 + 16 cp_len clocks
-after the pulse and starts when a buffer is free (after reference 0's
+payload 1 by + 15,068. Payload 2 becomes ready 8,192 + 16 (cp_len - b)
+clocks after the pulse (b = min(cp_backoff, cp_len), section
+*Windows*) and starts when a buffer is free (after reference 0's
 unload, about + 5,740 for the load of reference 1 ... payload 1 ...):
 at cp_len = 0, symbols arrive every 8,192 clocks, windows leave every
 4,666, so the backlog is gone after a few symbols and the framer then
 waits for each symbol's last sample.
 
 Ring safety: the oldest waiting sample of the backlog is reference 0's
-first, 1,536 + cp_len samples old at the pulse and read within 6
-clocks: legal for cp_len <= 496 (section *Configuration*). Payload 1
+first, 1,536 + cp_len + b samples old at the pulse and read within 6
+clocks when the pulse finds the framer idle and a buffer free. A pulse
+into a busy engine (a restart, or a pulse during the previous backlog)
+waits up to 5,180 clocks (324 samples) for a buffer, so both
+references are guaranteed for cp_len + b <= 172: cp_len <= 164 at the
+default cp_backoff of 8, <= 156 at 16, <= 172 at 0; above it reference
+0 may be dropped and flagged (section *Configuration*). Payload 1
 waits at most about 5,740 clocks (360 samples) for a buffer, so D stays
-below 512 + 360 = 872. A real-time payload window is read as soon as a
+below 512 + b + 360 <= 888. A real-time payload window is read as soon as a
 buffer is free; with a ready consumer D never exceeds 511 + 300.
 
 Stalled consumer
@@ -53,7 +59,7 @@ Stalled consumer
 A stall holds the buffer being unloaded; the other buffer fills and
 transforms, then the framer waits. A waiting window is dropped whole
 when D passes 2,032: a real-time payload window survives a stall of
-(2,032 - 511) x 16 = 24,336 clocks after its last sample. Nothing is
+(2,032 - 511) x 16 = 24,336 clocks after the window's last sample. Nothing is
 ever cut: a window that began unloading leaves complete, whatever the
 stall.
 

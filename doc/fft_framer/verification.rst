@@ -36,6 +36,10 @@ ff_model_self      model alone: its FFT against double precision on the SQNR inp
                    beyond 23172, normalized inputs within 2^13) on random,
                    full-scale, impulse, DC, single-bin and worst-case corner inputs,
                    rotator error bound, phase closed form against the incremental form
+ff_model_numpy     the model against NumPy: its double-precision DFT against
+                   ``numpy.fft``, its BFP transform and derotation against an
+                   independent vectorized form, and the window starts, offsets and
+                   too-old flags of frames through the block model
 ff_unit_front      strobes at 15, 16, 17 clocks, continuous strobes, random gaps,
                    index wrap, early_o, reset in operation
 ff_unit_ring       random reads and writes against a bench model, both lanes, wrap,
@@ -46,13 +50,17 @@ ff_unit_derot      random samples and phases, all quadrants, both rails, back to
                    exactly DEROT_LAT
 ff_unit_fft        the engine alone against the model: random, full-scale,
                    backed-off, tones at every bin, impulse, all-equal extremes,
-                   inputs that force shift 2 at every stage; forward and inverse;
+                   inputs that force shift 2 at stages 0 and 1 (the only stages
+                   where it can occur); forward and inverse;
                    loads with gaps, back-to-back windows, random stalls of
                    fout_ready_i; exponent and every bin exact; schedule assertions
 ff_unit_framer     framer with loader, ring and derotator against the model's
                    framing: pulses in every state, restarts, ref_windows_i 0, 1, 2,
                    sym_count_i 0, 1, many, enable_i falling, nocfo, drops at the
-                   deadline (a bench-driven ld_ready_i), index wrap
+                   deadline (a bench-driven ld_ready_i), index wrap; variants at
+                   cp_len 0 (no back-off), 488 (reference 0 exactly at the
+                   deadline, b = 8), 496 (reference 0 always dropped, b = 8) and
+                   cp_len 5 with cp_backoff 16 (b = 5)
 ff_top_frames      whole block against the model: seeded frames (pulse and cfo from
                    the model's truth), every value, bin, kind, index, exponent,
                    flags and counts exact
@@ -64,8 +72,11 @@ ff_top_stall       random and long consumer stalls: only whole windows missing,
 ff_top_sqnr        SQNR per window, full scale and 30 dB backed off (targets of
                    *Bit-true arithmetic*), printed
 ff_top_vs          volley_sync driving the framer on seeded frames at 30 dB SNR:
-                   payload subcarriers equalized by the true channel and the known
-                   timing error give error-free QPSK decisions; misses printed
+                   payload subcarriers equalized by the true channel, the known
+                   timing error tau and the back-off b (bin k times
+                   exp(+j 2 pi k (b - tau) / 512)) give error-free QPSK decisions,
+                   also at boundaries up to 8 samples late (tau <= b = 8, no
+                   inter-symbol interference); misses printed
 =================  ==================================================================
 
 Every test runs with assertions on, random initial state and fixed
@@ -84,7 +95,9 @@ ff_loader        a write in cycle 1 of every accepted sample; no read in a write
                  clock; at most one read every two clocks; samples to the
                  derotator in order, 512 per window, first and last once
 ff_framer        win_o only with ld_ready_i high and loader idle; never two loads
-                 at once; a sent window is ready and present; state legal
+                 at once; a sent window is ready and present; state legal; the
+                 pending window's start against s0 from its kind and index (back-off
+                 included); the first window's phase equal to the closed form
 ff_derot         ld_o follows rot_i by exactly DEROT_LAT clocks
 ff_fft_*         no bank asked twice in a clock; reads only in even, writes only in
                  odd clocks of a stage; multipliers only in c3 and c4; a buffer in

@@ -39,11 +39,18 @@ module ff_framer
 );
 
   localparam int SYM_PERIOD = ff_sym_period(CFG.fft_len, CFG.cp_len);
-  localparam logic [IDX_W-1:0] REF0_FROM_S0 = IDX_W'(ff_ref0_from_s0(CFG.fft_len, CFG.cp_len));
-  localparam logic [IDX_W-1:0] REF1_FROM_S0 = IDX_W'(ff_ref0_from_s0(
-      CFG.fft_len, CFG.cp_len
-  ) + int'(CFG.fft_len));
-  localparam logic [IDX_W-1:0] PAY1_FROM_S0 = IDX_W'(-int'(CFG.fft_len));
+  // Every window starts BACKOFF samples into the cyclic prefix, so that a late
+  // boundary estimate does not pull in the next symbol.
+  localparam int BACKOFF = ff_backoff(CFG.cp_backoff, CFG.cp_len);
+  localparam logic [IDX_W-1:0] REF0_FROM_S0 = IDX_W'(ff_ref0_from_s0(
+      CFG.fft_len, CFG.cp_len, CFG.cp_backoff
+  ));
+  localparam logic [IDX_W-1:0] REF1_FROM_S0 = IDX_W'(ff_ref1_from_s0(
+      CFG.fft_len, CFG.cp_len, CFG.cp_backoff
+  ));
+  localparam logic [IDX_W-1:0] PAY1_FROM_S0 = IDX_W'(ff_pay1_from_s0(
+      CFG.fft_len, CFG.cp_len, CFG.cp_backoff
+  ));
   localparam logic [IDX_W-1:0] STEP_REF_IDX = IDX_W'(CFG.fft_len);
   localparam logic [IDX_W-1:0] STEP_SYM_IDX = IDX_W'(SYM_PERIOD);
   localparam logic signed [IDX_W:0] D_READY = (IDX_W + 1)'(WIN_READY_D);
@@ -53,10 +60,11 @@ module ff_framer
   localparam logic [IDX_W-1:0] REF1_INDEX = IDX_W'(1);
   localparam logic [1:0] REF_ALL = 2'(REF_WINDOWS_MAX);
   // Constant factors of the phase (section "Bit-true arithmetic"): the start
-  // offsets o = -1024, -512, cp_len and the window steps 512, 512 + cp_len.
-  localparam logic [PH_W-1:0] K_REF0 = PH_W'(2 * CFG.fft_len);
-  localparam logic [PH_W-1:0] K_REF1 = PH_W'(CFG.fft_len);
-  localparam logic [PH_W-1:0] K_CP = PH_W'(CFG.cp_len);
+  // offsets o = -1024 - b, -512 - b, cp_len - b and the window steps 512,
+  // 512 + cp_len.
+  localparam logic [PH_W-1:0] K_REF0 = PH_W'(2 * int'(CFG.fft_len) + BACKOFF);
+  localparam logic [PH_W-1:0] K_REF1 = PH_W'(int'(CFG.fft_len) + BACKOFF);
+  localparam logic [PH_W-1:0] K_CP = PH_W'(int'(CFG.cp_len) - BACKOFF);
   localparam logic [PH_W-1:0] K_STEP_REF = PH_W'(CFG.fft_len);
   localparam logic [PH_W-1:0] K_STEP_SYM = PH_W'(SYM_PERIOD);
 
@@ -100,6 +108,10 @@ module ff_framer
   ff_kind_e                 adv_kind;
   logic         [IDX_W-1:0] adv_index;
   logic                     last_payload;
+
+  if (!ff_cfg_legal(CFG)) begin : g_cfg_check
+    $error("ff_framer: configuration outside its legal ranges");
+  end
 
   assign pulse = sym_start_i && enable_i;
 
@@ -268,6 +280,27 @@ module ff_framer
 
   // ---- assertions
 `ifndef SYNTHESIS
+  // Start of a window against s0 from its kind and index (section "Windows"),
+  // modulo 2^16 like the indices.
+  function automatic logic [IDX_W-1:0] chk_from_s0(ff_kind_e kind, logic [IDX_W-1:0] index);
+    if (kind == FF_KIND_REF) begin
+      return (index == '0) ? REF0_FROM_S0 : REF1_FROM_S0;
+    end
+    return PAY1_FROM_S0 + (index - IDX_ONE) * STEP_SYM_IDX;
+  endfunction
+
+  // phi(d) = -cfo * d mod 2^25 for the first sample, d = start - s0 + 512 + cp_len.
+  function automatic logic [PH_W-1:0] chk_phase(logic signed [CFO_W-1:0] cfo,
+                                                logic [IDX_W-1:0] from_s0);
+    return $unsigned(PH_W'(-(longint'(cfo) * (longint'($signed(from_s0)) + longint'(SYM_PERIOD)))));
+  endfunction
+
+  logic [IDX_W-1:0] chk_start;
+  logic [ PH_W-1:0] chk_first_phase;
+
+  assign chk_start = s0_q + chk_from_s0(nw_kind_q, nw_index_q);
+  assign chk_first_phase = chk_phase(cfo_q, nw_start_q - s0_q);
+
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q inside {FR_IDLE, FR_WAIT, FR_LOAD, FR_SETTLE});
@@ -281,6 +314,12 @@ module ff_framer
   assert property (@(posedge clk) disable iff (!rst_n) !(start && drop));
   a_last_only_in_load :
   assert property (@(posedge clk) disable iff (!rst_n) ld_last_i |-> state_q == FR_LOAD);
+  a_window_geometry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q != FR_IDLE) && !init_q |-> nw_start_q == chk_start);
+  a_first_window_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_q && !pulse |=> nw_phase_q == chk_first_phase);
 `endif
 
 endmodule

@@ -11,6 +11,7 @@ package ff_pkg;
     int unsigned fft_len;
     int unsigned ring_depth;
     int unsigned drop_margin;
+    int unsigned cp_backoff;  // samples every window starts into the cyclic prefix
   } ff_cfg_t;
 
   localparam ff_cfg_t FF_CFG_DEFAULT = '{
@@ -18,7 +19,8 @@ package ff_pkg;
       cp_len: 128,
       fft_len: 512,
       ring_depth: 2048,
-      drop_margin: 16
+      drop_margin: 16,
+      cp_backoff: 8
   };
 
   // ---------------------------------------------------------------- widths
@@ -58,9 +60,41 @@ package ff_pkg;
   localparam int unsigned REF_WINDOWS_MAX = 2;
   localparam int unsigned WIN_READY_D = 511;  // D at which a window's last sample is in
 
-  // Window start offsets against s0 (specification, "Windows, ring and buffers").
-  function automatic int ff_ref0_from_s0(int unsigned fft_len, int unsigned cp_len);
-    return -(3 * int'(fft_len)) - int'(cp_len);
+  // Legal ranges of the configuration fields (specification, "Configuration").
+  localparam int unsigned CLKS_PER_SAMPLE_MIN = 16;
+  localparam int unsigned CLKS_PER_SAMPLE_MAX = 255;
+  localparam int unsigned CP_LEN_MAX = 496;
+  localparam int unsigned CP_BACKOFF_MAX = 16;
+  localparam int unsigned DROP_MARGIN = 16;
+
+  function automatic bit ff_cfg_legal(ff_cfg_t cfg);
+    return (cfg.clks_per_sample >= CLKS_PER_SAMPLE_MIN) &&
+        (cfg.clks_per_sample <= CLKS_PER_SAMPLE_MAX) && (cfg.cp_len <= CP_LEN_MAX) &&
+        (cfg.fft_len == FFT_N) && (cfg.ring_depth == (1 << RING_AW)) &&
+        (cfg.drop_margin == DROP_MARGIN) && (cfg.cp_backoff <= CP_BACKOFF_MAX);
+  endfunction
+
+  // Effective back-off b = min(cp_backoff, cp_len): at cp_len = 0 there is no
+  // cyclic prefix to back into.
+  function automatic int ff_backoff(int unsigned cp_backoff, int unsigned cp_len);
+    return (cp_backoff < cp_len) ? int'(cp_backoff) : int'(cp_len);
+  endfunction
+
+  // Window start offsets against s0, back-off included (specification,
+  // "Windows, ring and buffers").
+  function automatic int ff_ref0_from_s0(int unsigned fft_len, int unsigned cp_len,
+                                         int unsigned cp_backoff);
+    return -(3 * int'(fft_len)) - int'(cp_len) - ff_backoff(cp_backoff, cp_len);
+  endfunction
+
+  function automatic int ff_ref1_from_s0(int unsigned fft_len, int unsigned cp_len,
+                                         int unsigned cp_backoff);
+    return -(2 * int'(fft_len)) - int'(cp_len) - ff_backoff(cp_backoff, cp_len);
+  endfunction
+
+  function automatic int ff_pay1_from_s0(int unsigned fft_len, int unsigned cp_len,
+                                         int unsigned cp_backoff);
+    return -int'(fft_len) - ff_backoff(cp_backoff, cp_len);
   endfunction
 
   function automatic int ff_sym_period(int unsigned fft_len, int unsigned cp_len);

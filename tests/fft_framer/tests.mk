@@ -90,6 +90,24 @@ ff_unit_framer_cp0_ARGS := +list=ff_unit_framer_cp0
 ff_unit_framer_cp496_BENCH := ff_unit_framer_cp496
 ff_unit_framer_cp496_ARGS := +list=ff_unit_framer_cp496
 TESTS += ff_unit_framer ff_unit_framer_cp0 ff_unit_framer_cp496
+# The back-off at its edges: cp_len + b = 488 + 8 = 496 puts reference 0 exactly at the
+# deadline D = 2032 at the pulse (sent; one sample more and it is dropped, as at 496),
+# and cp_len 5 below cp_backoff 16 gives b = min(16, 5) = 5.
+BENCHES += ff_unit_framer_cp488 ff_unit_framer_cp5_bo16
+ff_unit_framer_cp488_BLOCK := fft_framer
+ff_unit_framer_cp488_TOP := tb_ff_framer
+ff_unit_framer_cp488_SRC := $(FF_FRAMER_SRC)
+ff_unit_framer_cp488_FLAGS := -GCP_LEN=488
+ff_unit_framer_cp5_bo16_BLOCK := fft_framer
+ff_unit_framer_cp5_bo16_TOP := tb_ff_framer
+ff_unit_framer_cp5_bo16_SRC := $(FF_FRAMER_SRC)
+ff_unit_framer_cp5_bo16_FLAGS := -GCP_LEN=5 -GCP_BACKOFF=16
+SIM_TESTS += ff_unit_framer_cp488 ff_unit_framer_cp5_bo16
+ff_unit_framer_cp488_BENCH := ff_unit_framer_cp488
+ff_unit_framer_cp488_ARGS := +list=ff_unit_framer_cp488
+ff_unit_framer_cp5_bo16_BENCH := ff_unit_framer_cp5_bo16
+ff_unit_framer_cp5_bo16_ARGS := +list=ff_unit_framer_cp5_bo16
+TESTS += ff_unit_framer_cp488 ff_unit_framer_cp5_bo16
 
 # Top level against the model: one bench at the default cp_len, one at cp_len = 0.
 FF_TOP_SRC := $(FF_TB_PKG) tests/fft_framer/top/tb_ff_top.sv
@@ -110,3 +128,15 @@ $(foreach t,stream sustain,\
 ff_top_stream_TIMEOUT := 900
 ff_top_stream_cp0_TIMEOUT := 900
 ff_top_stall_TIMEOUT := 900
+
+# Joint test with volley_sync: its simulation sources, its DPI-C package and its C model
+# join the block's own (volley_sync's sym_start_o, cfo_o, cfo_valid_o drive the framer).
+BENCHES += ff_top_vs
+ff_top_vs_BLOCK := fft_framer
+ff_top_vs_TOP := tb_ff_top_vs
+ff_top_vs_SRC := $(call flist,$(volley_sync_RTL_F)) $(call flist,$(volley_sync_SIM_F)) \
+  tests/common/vsm_dpi_pkg.sv $(volley_sync_CSRC) tests/fft_framer/top/tb_ff_top_vs.sv
+ff_top_vs_FLAGS := -CFLAGS -I$(CURDIR)/$(volley_sync_CINC)
+SIM_TESTS += ff_top_vs
+ff_top_vs_BENCH := ff_top_vs
+TESTS += ff_top_vs

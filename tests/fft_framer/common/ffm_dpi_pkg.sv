@@ -12,10 +12,11 @@
 //   ffm_gen_* calls fill a buffer read by ffm_gen_i(n) / ffm_gen_q(n): 12-bit
 //   samples (ffm_gen_ofdm12, ffm_gen_frame) or 16-bit loaded values (tone,
 //   impulse, constants, random). A frame's boundary B is ffm_gen_boundary().
-// Framing: ffm_win_start(s0, kind, index, cp_len) and the D rules
+// Framing: ffm_win_start(s0, kind, index, cp_len, cp_backoff) (every window b =
+//   min(cp_backoff, cp_len) samples early, ffm_backoff) and the D rules
 //   (ffm_win_ready, ffm_win_present, ffm_win_too_old); ffm_front_step(strobe)
 //   once per clock for the pacing (1 accepted, -1 early, 0 no strobe).
-// Block model: ffm_blk_config(clks_per_sample, cp_len); ffm_blk_sample(i, q) for
+// Block model: ffm_blk_config(clks_per_sample, cp_len, cp_backoff); ffm_blk_sample(i, q) for
 //   every accepted sample; ffm_blk_pulse(enable, cfo, cfo_valid, ref_windows,
 //   sym_count, inverse) at a pulse (s0 = the last accepted sample; returns 0
 //   ignored, 1 started, 2 replaced an unfinished list). Each window is computed
@@ -33,6 +34,7 @@ package ffm_dpi_pkg;
   localparam int FFM_KIND_PAY = 1;
   localparam int FFM_STORE_MAX = 23172;
   localparam int FFM_NORM_LIM = 8192;
+  localparam int FFM_CP_BACKOFF = 8;  // default back-off into the cyclic prefix, samples
 
   // random numbers and seeds
   import "DPI-C" function int unsigned ffm_seed(input string name);
@@ -165,16 +167,22 @@ package ffm_dpi_pkg;
   );
 
   // framing
+  import "DPI-C" function int ffm_backoff(
+    input int cp_len,
+    input int cp_backoff
+  );
   import "DPI-C" function longint ffm_win_offset(
     input int kind,
     input longint index,
-    input int cp_len
+    input int cp_len,
+    input int cp_backoff
   );
   import "DPI-C" function int ffm_win_start(
     input int s0,
     input int kind,
     input longint index,
-    input int cp_len
+    input int cp_len,
+    input int cp_backoff
   );
   import "DPI-C" function int ffm_win_d(
     input int wr_idx,
@@ -200,7 +208,8 @@ package ffm_dpi_pkg;
   // block model
   import "DPI-C" function void ffm_blk_config(
     input int clks_per_sample,
-    input int cp_len
+    input int cp_len,
+    input int cp_backoff
   );
   import "DPI-C" function void ffm_blk_reset();
   import "DPI-C" function void ffm_blk_sample(

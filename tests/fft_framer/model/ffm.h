@@ -19,6 +19,8 @@ extern "C" {
 #define FFM_RING_DEPTH 2048
 #define FFM_DROP_MARGIN 16
 #define FFM_D_MAX (FFM_RING_DEPTH - FFM_DROP_MARGIN)
+#define FFM_CP_BACKOFF 8    /* default back-off into the cyclic prefix, legal 0 .. 16 */
+#define FFM_CP_BACKOFF_MAX 16
 #define FFM_STORE_MAX 23172 /* bound on every stored component */
 #define FFM_NORM_LIM 8192   /* bound on every normalized butterfly input component */
 #define FFM_SLOTS 16        /* transform slots */
@@ -104,9 +106,11 @@ void ffm_gen_chan(int bin, double *re, double *im); /* channel response at bin *
 
 /* ------------------------------------------------------------ framing
  * Window geometry (specification, "Windows, ring and buffers"): kind 0
- * reference (index 0 or 1), kind 1 payload (index k >= 1). */
-long long ffm_win_offset(int kind, long long index, int cp_len); /* o = start - B */
-int ffm_win_start(int s0, int kind, long long index, int cp_len); /* start index mod 2^16 */
+ * reference (index 0 or 1), kind 1 payload (index k >= 1); every window starts
+ * b = min(cp_backoff, cp_len) samples early (the back-off into the cyclic prefix). */
+int ffm_backoff(int cp_len, int cp_backoff);     /* b = min(cp_backoff, cp_len) */
+long long ffm_win_offset(int kind, long long index, int cp_len, int cp_backoff); /* o = start - B */
+int ffm_win_start(int s0, int kind, long long index, int cp_len, int cp_backoff); /* mod 2^16 */
 int ffm_win_d(int wr_idx, int ws);                /* D = (wr_idx - ws) signed 16 bits */
 int ffm_win_ready(int wr_idx, int ws);            /* D >= 511 */
 int ffm_win_present(int wr_idx, int fill, int ws);/* fill >= D + 1 */
@@ -123,7 +127,7 @@ int ffm_front_step(int strobe);
  * accepted sample); each window of the list is computed (derotated,
  * transformed) as soon as its last sample is in the ring, and kept in the
  * window store under its sequence number w = 0, 1, ... (last 1024 kept). */
-void ffm_blk_config(int clks_per_sample, int cp_len);
+void ffm_blk_config(int clks_per_sample, int cp_len, int cp_backoff);
 void ffm_blk_reset(void);
 void ffm_blk_sample(int i, int q);                /* one accepted sample */
 int ffm_blk_wr_idx(void);                         /* index of the last accepted sample */

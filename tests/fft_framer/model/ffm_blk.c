@@ -21,6 +21,7 @@ typedef struct {
 static struct {
     int clks_per_sample;
     int cp_len;
+    int cp_backoff;
     /* ring */
     int ring_i[FFM_RING_DEPTH], ring_q[FFM_RING_DEPTH];
     int next_idx; /* index of the next accepted sample */
@@ -36,7 +37,7 @@ static struct {
     int kind;
     long long index; /* true payload number, not wrapped */
     int windows;
-} blk = {16, 128, {0}, {0}, 0, 0, 0, 0, 0, 0, 0, 0, -1, 0, 0, 0};
+} blk = {16, 128, 8, {0}, {0}, 0, 0, 0, 0, 0, 0, 0, 0, -1, 0, 0, 0};
 
 static ffm_win_rec_t store[STORE_LEN];
 
@@ -71,17 +72,25 @@ int ffm_front_step(int strobe)
     return r;
 }
 
-long long ffm_win_offset(int kind, long long index, int cp_len)
+int ffm_backoff(int cp_len, int cp_backoff)
 {
-    if (kind == FFM_KIND_REF)
-        return index == 0 ? -2 * FFM_N : -FFM_N;
-    return (long long)cp_len + (index - 1) * (long long)(FFM_N + cp_len);
+    return cp_backoff < cp_len ? cp_backoff : cp_len;
 }
 
-int ffm_win_start(int s0, int kind, long long index, int cp_len)
+/* Every window starts b = min(cp_backoff, cp_len) samples before its symbol (or copy of
+ * element C): a late boundary estimate then still takes no sample of the next symbol. */
+long long ffm_win_offset(int kind, long long index, int cp_len, int cp_backoff)
+{
+    long long b = ffm_backoff(cp_len, cp_backoff);
+    if (kind == FFM_KIND_REF)
+        return (index == 0 ? -2 * FFM_N : -FFM_N) - b;
+    return (long long)cp_len + (index - 1) * (long long)(FFM_N + cp_len) - b;
+}
+
+int ffm_win_start(int s0, int kind, long long index, int cp_len, int cp_backoff)
 {
     long long b = (long long)s0 - FFM_N - cp_len;
-    long long st = (b + ffm_win_offset(kind, index, cp_len)) % IDX_MOD;
+    long long st = (b + ffm_win_offset(kind, index, cp_len, cp_backoff)) % IDX_MOD;
     return (int)(st < 0 ? st + IDX_MOD : st);
 }
 
@@ -106,10 +115,11 @@ int ffm_win_too_old(int wr_idx, int fill, int ws)
     return ffm_win_d(wr_idx, ws) > FFM_D_MAX || !ffm_win_present(wr_idx, fill, ws);
 }
 
-void ffm_blk_config(int clks_per_sample, int cp_len)
+void ffm_blk_config(int clks_per_sample, int cp_len, int cp_backoff)
 {
     blk.clks_per_sample = clks_per_sample;
     blk.cp_len = cp_len;
+    blk.cp_backoff = cp_backoff;
     ffm_blk_reset();
 }
 
@@ -135,13 +145,13 @@ int ffm_blk_fill(void)
 
 static int cur_start(void)
 {
-    return ffm_win_start(blk.s0, blk.kind, blk.index, blk.cp_len);
+    return ffm_win_start(blk.s0, blk.kind, blk.index, blk.cp_len, blk.cp_backoff);
 }
 
 static void compute_window(void)
 {
     ffm_win_rec_t *w = &store[blk.windows % STORE_LEN];
-    long long o = ffm_win_offset(blk.kind, blk.index, blk.cp_len);
+    long long o = ffm_win_offset(blk.kind, blk.index, blk.cp_len, blk.cp_backoff);
     int ws = cur_start(), wr = ffm_blk_wr_idx(), m;
     w->kind = blk.kind;
     w->index = (int)(blk.index & (IDX_MOD - 1));

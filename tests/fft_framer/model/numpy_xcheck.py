@@ -5,7 +5,10 @@ again from the specification (table, phase, rotator), transforms it again with a
 independent vectorized implementation of the block-floating-point algorithm, and
 requires the model's bins, exponent and shifts to be equal; it checks the model's
 double-precision DFT against numpy.fft and the model's SQNR against the one
-computed here from numpy.fft, and prints the SQNR of every OFDM window.
+computed here from numpy.fft, and prints the SQNR of every OFDM window. For the
+generated frame of every name it also checks the block model's window geometry
+(every window b = min(cp_backoff, cp_len) samples before its symbol), the too-old
+rule on the window's first sample and the derotation from the boundary.
 """
 import os
 import subprocess
@@ -19,6 +22,34 @@ N = 512
 PH_MOD = 1 << 25
 TARGET = {"ofdm-full-scale": 58.0, "ofdm-backed-off": 50.0, "ofdm-inverse": 58.0}
 KINDS = ("ofdm-full-scale", "ofdm-backed-off", "ofdm-inverse", "tone", "impulse", "random")
+FRAME_WINDOWS = 4  # references 0 and 1, payload 1 and 2 of every name's frame
+IDX_MOD = 1 << 16
+D_MAX = 2048 - 16
+
+
+def frame_geometry(wkind, windex, cp, backoff):
+    """o = start - B of the specification's window table, b samples early."""
+    b = min(backoff, cp)
+    if wkind == 0:
+        return (-1024 if windex == 0 else -512) - b
+    return cp + (windex - 1) * (N + cp) - b
+
+
+def check_frame(tag, f):
+    """Geometry and too-old rule of a block-model window; returns (d0, failures)."""
+    kv = dict(zip(f[23::2], (int(v) for v in f[24::2])))
+    errs = []
+    o = frame_geometry(kv["wkind"], kv["windex"], kv["cp"], kv["backoff"])
+    b_idx = kv["s0"] - N - kv["cp"]
+    if int(f[8]) != o:
+        errs.append(f"{tag}: model offset {f[8]}, specification {o}")
+    if kv["start"] != (b_idx + o) % IDX_MOD:
+        errs.append(f"{tag}: model start {kv['start']}, specification {(b_idx + o) % IDX_MOD}")
+    # a backlog window is judged at the pulse (D = s0 - start), a later one at its last sample
+    d_ready = max(kv["s0"] - (b_idx + o), N - 1)
+    if kv["too_old"] != int(d_ready > D_MAX):
+        errs.append(f"{tag}: too_old {kv['too_old']} at D = {d_ready} (deadline {D_MAX})")
+    return o, errs
 
 
 def seed_names():
@@ -93,7 +124,10 @@ def check_window(header, data):
     ref = data[:, 5] + 1j * data[:, 6]
     errs = []
     tag = f"{name} {kind}"
-    if kind.startswith("ofdm"):
+    if kind == "frame":
+        tag = f"{name} frame cp_len {f[32]} backoff {f[34]} window {f[28]}/{f[30]}"
+        d0, errs = check_frame(tag, f)
+    if kind.startswith("ofdm") or kind == "frame":
         yi, yq, bound_ok = derotate(xi, xq, cfo, d0)
         if not bound_ok:
             errs.append(f"{tag}: rotator error beyond 0.0062 |8x| + 1")
@@ -145,12 +179,21 @@ def main():
                 print(f"malformed window: {ln}")
                 return 1
             windows.append((ln, rows))
-    if len(windows) != len(names) * len(KINDS):
-        print(f"{len(windows)} windows, expected {len(names) * len(KINDS)}")
+    due = len(names) * (len(KINDS) + FRAME_WINDOWS)
+    if len(windows) != due:
+        print(f"{len(windows)} windows, expected {due}")
+        return 1
+    if sum(1 for h, _ in windows if h.split()[2] == "frame") != len(names) * FRAME_WINDOWS:
+        print("frame windows missing")
         return 1
     fails = []
     for header, rows in windows:
         fails += check_window(header, rows)
+    frames = [h.split() for h, _ in windows if h.split()[2] == "frame"]
+    pairs = sorted({(int(f[32]), min(int(f[32]), int(f[34]))) for f in frames})
+    print(f"{len(frames)} frame windows through the block model, "
+          f"{sum(int(f[36]) for f in frames)} too old; (cp_len, b): "
+          + ", ".join(f"({c}, {b})" for c, b in pairs))
     for msg in fails:
         print("FAIL:", msg)
     print(f"{len(windows)} windows: bins, exponents and shifts against NumPy, "

@@ -286,24 +286,35 @@ static void test_sqnr(const char *name, double backoff, double target)
            name, backoff, SQNR_WINDOWS, minv, sum / SQNR_WINDOWS, target, below, clips);
 }
 
-/* block model: window list and starts of a generated frame, 8x for cfo = 0, start
- * phases from the closed form, restart and a window too old after reset */
+/* block model: window list and starts of a generated frame (every window b =
+ * min(cp_backoff, cp_len) samples before its symbol), 8x for cfo = 0, start phases from
+ * the closed form, restart, a window too old after reset, readiness of a real-time
+ * payload window at its last sample, and the back-off's rule over cp_len and cp_backoff */
 static void test_blk(void)
 {
-    const int cp = 128;
+    const int cp = 128, bo = FFM_CP_BACKOFF, bk = bo < cp ? bo : cp;
     int len = ffm_gen_frame(ffm_seed("ff-model-self-blk"), 30.0, 0.0, 12.0, 700, 3, 2, cp);
     int b = ffm_gen_boundary(), s0 = b + FFM_N + cp, n, w, bad = 0, r;
     long long exp_start[5];
     int kind, index, inv, start, phase, e, list, old;
-    exp_start[0] = b - 1024;
-    exp_start[1] = b - 512;
+    /* the specification's table, start - s0: -1536 - cp - b, -1024 - cp - b,
+     * -512 + (k-1)(512 + cp) - b */
+    exp_start[0] = s0 - 1536 - cp - bk;
+    exp_start[1] = s0 - 1024 - cp - bk;
     for (w = 0; w < 3; w++)
-        exp_start[2 + w] = b + cp + (long long)w * (FFM_N + cp);
-    ffm_blk_config(16, cp);
+        exp_start[2 + w] = s0 - 512 + (long long)w * (FFM_N + cp) - bk;
+    ffm_blk_config(16, cp, bo);
     for (n = 0; n <= s0; n++)
         ffm_blk_sample(ffm_gen_i(n), ffm_gen_q(n));
     r = ffm_blk_pulse(1, 0, 1, 2, 3, 0);
     check(r == 1 && ffm_blk_windows() == 3, "block model: backlog of three windows at the pulse");
+    /* payload 2 is ready when its last sample, s0 + cp - b + 511, is written */
+    for (; n < s0 + cp - bk + FFM_N - 1; n++)
+        ffm_blk_sample(ffm_gen_i(n), ffm_gen_q(n));
+    check(ffm_blk_windows() == 3, "block model: payload 2 not ready before its last sample");
+    ffm_blk_sample(ffm_gen_i(n), ffm_gen_q(n));
+    n++;
+    check(ffm_blk_windows() == 4, "block model: payload 2 ready with its last sample");
     for (; n < len; n++)
         ffm_blk_sample(ffm_gen_i(n), ffm_gen_q(n));
     check(ffm_blk_windows() == 5 && !ffm_blk_active(), "block model: five windows, list ended");
@@ -312,6 +323,8 @@ static void test_blk(void)
         if (start != (int)(exp_start[w] & 0xffff) || old || phase != 0 ||
             kind != (w < 2 ? FFM_KIND_REF : FFM_KIND_PAY) || index != (w < 2 ? w : w - 1))
             bad++;
+        if (ffm_win_offset(kind, w < 2 ? w : w - 1, cp, bo) != exp_start[w] - b)
+            bad++;
         for (n = 0; n < FFM_N; n++) {
             ffm_blk_loaded(w, n, &yi, &yq);
             if (yi != 8 * ffm_gen_i((int)exp_start[w] + n) || yq != 8 * ffm_gen_q((int)exp_start[w] + n))
@@ -319,7 +332,8 @@ static void test_blk(void)
         }
     }
     check(bad == 0, "block model: window starts, kinds, indices, loaded values 8x");
-    /* with an offset: start phases from the closed form; a restart by a second pulse */
+    /* with an offset: start phases from the closed form (d = o = start - B, b included);
+     * a restart by a second pulse */
     ffm_blk_reset();
     for (n = 0; n <= s0; n++)
         ffm_blk_sample(ffm_gen_i(n), ffm_gen_q(n));
@@ -329,8 +343,11 @@ static void test_blk(void)
     r = ffm_blk_pulse(1, -777, 1, 0, 2, 0);
     check(r == 2, "block model: a pulse with windows to come restarts");
     for (w = 0; w < ffm_blk_windows(); w++) {
+        long long o;
         ffm_blk_win(w, &kind, &index, &inv, &start, &phase, &e, &list, &old);
-        if (list == 0 && phase != ffm_phase(12345, ffm_win_offset(kind, index, cp)))
+        o = kind == FFM_KIND_REF ? (index == 0 ? -1024 : -512) - bk
+                                 : cp + (long long)(index - 1) * (FFM_N + cp) - bk;
+        if (list == 0 && phase != ffm_phase(12345, o))
             bad++;
         if (list == 0 && !inv)
             bad++;
@@ -343,7 +360,46 @@ static void test_blk(void)
     ffm_blk_pulse(1, 0, 0, 2, 1, 0);
     ffm_blk_win(0, &kind, &index, &inv, &start, &phase, &e, &list, &old);
     check(ffm_blk_windows() >= 1 && old == 1, "block model: a window not present is too old");
-    printf("block model: frame of %d samples, boundary %d, %d windows checked\n", len, b, 5);
+    /* the back-off: b = min(cp_backoff, cp_len) over the legal ranges */
+    {
+        int c, k, berr = 0;
+        for (c = 0; c <= 496; c++)
+            for (k = 0; k <= FFM_CP_BACKOFF_MAX; k++) {
+                int bb = k < c ? k : c;
+                if (ffm_backoff(c, k) != bb ||
+                    ffm_win_offset(FFM_KIND_REF, 0, c, k) != -1024 - bb ||
+                    ffm_win_offset(FFM_KIND_REF, 1, c, k) != -512 - bb ||
+                    ffm_win_offset(FFM_KIND_PAY, 1, c, k) != c - bb ||
+                    ffm_win_offset(FFM_KIND_PAY, 3, c, k) != c + 2LL * (FFM_N + c) - bb ||
+                    ffm_win_start(600, FFM_KIND_PAY, 1, c, k) != ((600 - FFM_N - bb) & 0xffff))
+                    berr++;
+            }
+        check(berr == 0, "block model: back-off b = min(cp_backoff, cp_len), every offset b early");
+        check(ffm_backoff(0, FFM_CP_BACKOFF) == 0 && ffm_backoff(128, FFM_CP_BACKOFF) == 8 &&
+                  ffm_backoff(496, FFM_CP_BACKOFF) == 8 && ffm_backoff(5, 16) == 5,
+              "block model: b at cp_len 0, 128, 496 and a cyclic prefix shorter than cp_backoff");
+    }
+    /* the ring's deadline on the new first sample: at the pulse reference 0 is
+     * D = 1536 + cp_len + b old; kept up to D = 2032, too old beyond */
+    {
+        int cps[3] = {488, 489, 496}, j;
+        for (j = 0; j < 3; j++) {
+            ffm_blk_config(16, cps[j], bo);
+            for (n = 0; n < 2500; n++)
+                ffm_blk_sample(n & 255, -(n & 127));
+            ffm_blk_pulse(1, 0, 1, 2, 1, 0);
+            ffm_blk_win(0, &kind, &index, &inv, &start, &phase, &e, &list, &old);
+            check(ffm_blk_windows() == 3 && kind == FFM_KIND_REF && index == 0 &&
+                      ffm_win_d(ffm_blk_wr_idx(), start) == 1536 + cps[j] + bo &&
+                      old == (1536 + cps[j] + bo > FFM_D_MAX),
+                  "block model: reference 0 too old exactly when 1536 + cp_len + b > 2032");
+            ffm_blk_win(1, &kind, &index, &inv, &start, &phase, &e, &list, &old);
+            check(old == 0, "block model: reference 1 kept at every legal cp_len");
+        }
+        ffm_blk_config(16, cp, bo);
+    }
+    printf("block model: frame of %d samples, boundary %d, %d windows checked, back-off %d "
+           "(cp_len %d)\n", len, b, 5, bk, cp);
 }
 
 int main(void)

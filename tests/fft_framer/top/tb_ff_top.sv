@@ -1,7 +1,8 @@
 // Top-level bench of fft_framer against the bit-true reference model over DPI-C
 // (fft_framer specification, "Verification"): every bin, exponent, kind, index,
 // inverse bit and last-of-window of every delivered window, the flags and counts;
-// +test=frames|stream|sustain|stall|sqnr|corners; cp_len from the parameter CP_LEN.
+// +test=frames|stream|sustain|stall|sqnr|corners; cp_len and cp_backoff from the
+// parameters CP_LEN and CP_BACKOFF (the model frames with the same back-off).
 
 module tb_ff_top;
   import ff_pkg::*;
@@ -9,13 +10,15 @@ module tb_ff_top;
   import ff_tb_pkg::*;
 
   parameter int CP_LEN = 128;
+  parameter int CP_BACKOFF = FFM_CP_BACKOFF;
 
   localparam ff_cfg_t CFG = '{
       clks_per_sample: 16,
       cp_len: CP_LEN,
       fft_len: 512,
       ring_depth: 2048,
-      drop_margin: 16
+      drop_margin: 16,
+      cp_backoff: CP_BACKOFF
   };
   localparam int PACE = 16;
   localparam int N = 512;
@@ -892,8 +895,9 @@ module tb_ff_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "frames";
     read_cases({"ff_top_", test_name}, names);
     ffm_rng_seed(ffm_seed(names[0]));
-    ffm_blk_config(PACE, CP_LEN);
-    $display("test %s, seed name %s, cp_len %0d", test_name, names[0], CP_LEN);
+    ffm_blk_config(PACE, CP_LEN, CP_BACKOFF);
+    $display("test %s, seed name %s, cp_len %0d, cp_backoff %0d (back-off b = %0d)", test_name,
+             names[0], CP_LEN, CP_BACKOFF, ffm_backoff(CP_LEN, CP_BACKOFF));
     rst_n = 1'b0;
     sym_start = 1'b0;
     enable = 1'b1;

@@ -2,7 +2,8 @@
 // engine's load port played by the bench, against a reference of the window list
 // written from the fft_framer specification ("Windows, ring and buffers", "Framing",
 // "Bit-true arithmetic"): every win_o, every sample and phase to the derotator, every
-// derotated value, drops, restarts, nocfo, latencies; cp_len from the parameter CP_LEN.
+// derotated value, drops, restarts, nocfo, latencies; cp_len and cp_backoff from the
+// parameters CP_LEN and CP_BACKOFF.
 
 module tb_ff_framer;
   import ff_pkg::*;
@@ -10,6 +11,7 @@ module tb_ff_framer;
   import ff_tb_pkg::*;
 
   parameter int CP_LEN = 128;
+  parameter int CP_BACKOFF = FFM_CP_BACKOFF;
   parameter string CASES = "ff_unit_framer";
 
   localparam ff_cfg_t CFG = '{
@@ -17,13 +19,18 @@ module tb_ff_framer;
       cp_len: CP_LEN,
       fft_len: 512,
       ring_depth: 2048,
-      drop_margin: 16
+      drop_margin: 16,
+      cp_backoff: CP_BACKOFF
   };
   localparam int PACE = 16;
   localparam int N = 512;
   localparam int SYM = N + CP_LEN;
   localparam int RING = 2048;
   localparam int D_MAX = RING - 16;
+  // every window starts B_OFF = min(cp_backoff, cp_len) samples early (specification,
+  // "Windows, ring and buffers"); reference 0 is then 1536 + cp_len + B_OFF old at the pulse
+  localparam int B_OFF = CP_BACKOFF < CP_LEN ? CP_BACKOFF : CP_LEN;
+  localparam int REF0_D = 3 * N + CP_LEN + B_OFF;
   localparam int IDX_MOD = 1 << IDX_W;
   localparam longint PH_MOD = 64'd1 << PH_W;
   localparam int HALF_PERIOD = 5;
@@ -222,6 +229,7 @@ module tb_ff_framer;
   int n_drops = 0;
   int n_drop_old = 0;
   int n_drop_absent = 0;
+  int n_drop_ref0_old = 0;  // reference 0 present but past the deadline
   int n_restarts = 0;
   int n_nocfo = 0;
   int n_pulses = 0;
@@ -231,6 +239,7 @@ module tb_ff_framer;
   int n_read5 = 0;
   int n_read6 = 0;
   int max_d_sent = 0;
+  int max_d_decided = 0;  // largest D of a send decision (the D at win_o may be one more)
   int max_load_clocks = 0;
   int n_lists_ended = 0;
   int n_early = 0;
@@ -257,13 +266,14 @@ module tb_ff_framer;
     return int'(p);
   endfunction
 
-  // Window geometry of the specification: start offsets against B = s0 - 512 - cp_len.
+  // Window geometry of the specification: start offsets against B = s0 - 512 - cp_len,
+  // every window B_OFF samples before its nominal place.
   function automatic win_ref_t make_win(input int kind, input int index);
     win_ref_t w;
     w.kind  = kind;
     w.index = index;
-    if (kind == 0) w.o = (index == 0) ? -1024 : -512;
-    else w.o = longint'(CP_LEN) + longint'(index - 1) * longint'(SYM);
+    if (kind == 0) w.o = ((index == 0) ? -1024 : -512) - B_OFF;
+    else w.o = longint'(CP_LEN) + longint'(index - 1) * longint'(SYM) - B_OFF;
     w.start = wrap16(longint'(l_s0) - N - CP_LEN + w.o);
     w.cfo = l_cfo;
     w.inverse = l_inverse;
@@ -477,7 +487,14 @@ module tb_ff_framer;
              ));
       end
       ok = 1'b0;
-      for (int back = 0; back <= SLACK; back++) ok |= sendable_at(pending, cyc - back);
+      for (int back = 0; back <= SLACK; back++) begin
+        // D in the latest clock the window was sendable: the D of the framer's decision
+        if (!ok && sendable_at(pending, cyc - back)) begin
+          d = d_at(pending, cyc - back);
+          if (d > max_d_decided) max_d_decided = d;
+        end
+        ok |= sendable_at(pending, cyc - back);
+      end
       if (!ok)
         fail($sformatf(
              "win_o for %s at D = %0d (present %0d): not ready or too old",
@@ -547,6 +564,7 @@ module tb_ff_framer;
     if (trace) $display("trace %0d: drop %s D %0d", cyc, wname(pending), d_at(pending, cyc));
     if (!present_at(pending, cyc)) n_drop_absent++;
     else n_drop_old++;
+    if (pending.kind == 0 && pending.index == 0 && present_at(pending, cyc)) n_drop_ref0_old++;
     advance(cyc);
     send_wait   = 0;
     drop_wait   = 0;
@@ -845,7 +863,9 @@ module tb_ff_framer;
     trace = $test$plusargs("trace");
     read_cases(list, names);
     ffm_rng_seed(ffm_seed(names[0]));
-    $display("seed name %s, cp_len %0d", names[0], CP_LEN);
+    $display(
+        "seed name %s, cp_len %0d, cp_backoff %0d (back-off b = %0d), reference 0 %0d old at the pulse",
+        names[0], CP_LEN, CP_BACKOFF, B_OFF, REF0_D);
     rst_n = 1'b0;
     sym_start = 1'b0;
     enable = 1'b1;
@@ -975,15 +995,26 @@ module tb_ff_framer;
              n_ignored, n_restarts, n_nocfo, n_early);
     $display("sent: ref0 %0d, ref1 %0d, payload %0d; drops %0d (too old %0d, absent %0d)",
              n_sent_ref[0], n_sent_ref[1], n_sent[1], n_drops, n_drop_old, n_drop_absent);
-    $display("values checked %0d; largest D at win_o %0d (limit %0d); win_o to last value <= %0d",
-             n_values, max_d_sent, D_MAX, max_load_clocks);
+    $display(
+        "values checked %0d; largest D at win_o %0d, of a send decision %0d (limit %0d); win_o to last value <= %0d",
+        n_values, max_d_sent, max_d_decided, D_MAX, max_load_clocks);
     $display("first window: win_o at pulse + 3 seen %0d; first read at + 5: %0d, + 6: %0d", n_lat3,
              n_read5, n_read6);
-    if (n_sent_ref[0] < 10 || n_sent_ref[1] < 10 || n_sent[1] < 50 || n_drop_old < 3 ||
-        n_restarts < 10 || n_nocfo < 3 || n_lat3 < 10)
+    $display("reference 0 dropped past the deadline %0d times", n_drop_ref0_old);
+    if (n_sent_ref[1] < 10 || n_sent[1] < 50 || n_drop_old < 3 || n_restarts < 10 ||
+        n_nocfo < 3 || n_lat3 < 10)
       fail("coverage of the directed cases not reached");
-    if (CP_LEN == 496 && max_d_sent != D_MAX)
-      fail("reference 0 at the largest cp_len never sent at D = 2032");
+    // reference 0 is kept while 1536 + cp_len + b <= 2032 (specification, "Configuration")
+    if (REF0_D <= D_MAX && n_sent_ref[0] < 10) fail("reference 0 sent fewer than 10 times");
+    if (REF0_D > D_MAX && (n_sent_ref[0] != 0 || n_drop_ref0_old < 10))
+      fail($sformatf(
+           "cp_len + b = %0d > 496: reference 0 sent %0d times, dropped old %0d times (always dropped)",
+           CP_LEN + B_OFF,
+           n_sent_ref[0],
+           n_drop_ref0_old
+           ));
+    if (REF0_D == D_MAX && max_d_decided != D_MAX)
+      fail("reference 0 at cp_len + b = 496 never sent at D = 2032");
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "errors");
