@@ -122,3 +122,143 @@ every output at every clock against the events the model predicts, and
 compares the header and every captured sample byte with the model.
 
 The list of known issues is in the README.
+
+Cover points
+------------
+
+``make coverage`` rebuilds every bench of the block with Verilator line,
+branch and user coverage (``build/cov/<bench>/``), runs every unit and
+top-level test there (``build/cov/run/<test>/``), merges the data with
+``verilator_coverage`` and writes the report to ``build/coverage/``:
+lines and branches per module, every cover point with the tests whose
+own data hit it, the exclusions with their reasons. It fails unless
+every module has 90 % of its lines and 90 % of its branches covered and
+every cover point below is hit; a failing run fails it too, except a
+test listed as a known issue, whose data still count. The last line is
+``coverage: N modules passed, N failed; cover points: N hit, N missed``.
+
+The cover points are covergroups and cover properties of the cover
+modules in ``tests/coverage/``, bound into every instance of their unit,
+so the unit benches and the top level feed the same points and the RTL
+carries none. The only exclusions are the benches' and the cover
+modules' own lines (``tests/coverage/exclusions.vlt``). ``volley_sync``
+itself is instances only and has no line to cover; its cover module
+shows that it ran.
+
+Two points are judged from the pins, since the block has no notion of a
+preamble or a transient: *a frame during FROZEN* is 256 accepted samples
+with ``|I|`` or ``|Q|`` of 256 or more (27 times the tests' receiver
+noise) while the readout is still sending; *transient, no det_o* is an
+accepted sample of 1024 or more while the detector runs with det_o low,
+followed by 2048 accepted samples with det_o still low.
+
+=============================================================  ========================================  ==============================
+cover point                                                    sampled in                                hit by
+=============================================================  ========================================  ==============================
+every detector state                                           vs_detect: covergroup ``cg_det_state``    unit_detect, every top-level
+                                                                                                         test
+every detector transition, with its cause                      vs_detect: covergroup                     unit_detect, every top-level
+                                                               ``cg_det_transition``                     test
+arm pulse in every detector state                              vs_detect: covergroup ``cg_det_arm``      unit_detect, every top-level
+                                                                                                         test
+arm pulse in every frame cycle 0 to 35 of a running frame      vs_slot_sched: covergroup                 unit_engine, top_arm
+                                                               ``cg_sched_arm``
+strobe 15 clocks after the last accepted one                   vs_front: covergroup ``cg_front_strobe``  unit_front, top_corners
+strobe 16 clocks after the last accepted one                   vs_front: covergroup ``cg_front_strobe``  unit_front, every top-level
+                                                                                                         test
+strobe 17 clocks after the last accepted one                   vs_front: covergroup ``cg_front_strobe``  unit_front, top_corners,
+                                                                                                         top_e2e
+strobe spacing 1 to 14 and 18 and more clocks                  vs_front: covergroup ``cg_front_strobe``  unit_front, every top-level
+                                                                                                         test
+error case: early strobe discarded, overrun_o set              vs_front: ``c_early_overrun``             unit_front, top_corners
+error case: clip on both rails of I (-2048, 2047)              vs_front: covergroup ``cg_front_rail``    unit_front,
+                                                                                                         top_after_transient,
+                                                                                                         top_corners, top_transients,
+                                                                                                         top_transients_impulse
+error case: clip on both rails of Q (-2048, 2047)              vs_front: covergroup ``cg_front_rail``    unit_front,
+                                                                                                         top_after_transient,
+                                                                                                         top_corners, top_transients,
+                                                                                                         top_transients_impulse
+strobe in the arm-pulse clock takes index 0                    vs_front: ``c_strobe_in_arm_clock``       unit_front, top_arm
+error case: all-zero input, no crossing                        vs_detect: ``c_err_all_zero``             unit_detect, top_corners
+error case: tiny input, R below r_min                          vs_detect: ``c_err_tiny_energy``          unit_detect,
+                                                                                                         top_after_transient,
+                                                                                                         top_corners,
+                                                                                                         top_transients_ringing
+error case: compare holds max_search samples                   vs_detect: ``c_err_search_timeout``       unit_detect,
+                                                                                                         top_after_transient,
+                                                                                                         top_corners,
+                                                                                                         top_transients_ringing
+error case: fine maximum fails the compare                     vs_detect: ``c_err_fine_fails_compare``   unit_detect,
+                                                                                                         top_after_transient,
+                                                                                                         top_corners,
+                                                                                                         top_transients_ringing
+error case: fine maximum fails the energy condition            vs_detect: ``c_err_fine_fails_energy``    unit_detect,
+                                                                                                         top_transients_ringing
+error case: fine maximum on the first sample of the window     vs_detect: ``c_err_edge_first``           unit_detect,
+                                                                                                         top_after_transient,
+                                                                                                         top_transients_ringing
+error case: fine maximum on the last sample of the window      vs_detect: ``c_err_edge_last``            unit_detect,
+                                                                                                         top_after_transient,
+                                                                                                         top_transients_ringing
+error case: transient-level input, no det_o                    volley_sync:                              top_after_transient,
+                                                               ``c_transient_no_detection``              top_stream, top_transients,
+                                                                                                         top_transients_impulse,
+                                                                                                         top_transients_ringing
+error case: a frame arriving during FROZEN                     volley_sync: ``c_frame_during_frozen``    top_after_transient, top_arm,
+                                                                                                         top_corners, top_e2e,
+                                                                                                         top_stream, top_targets
+error case: arm aborts the readout in the header               vs_readout: ``c_abort_in_header``         unit_readout,
+                                                                                                         top_after_transient, top_arm,
+                                                                                                         top_stream, top_targets
+error case: arm aborts the readout in the samples              vs_readout: ``c_abort_in_samples``        unit_readout, top_arm,
+                                                                                                         top_corners
+error case: ro_next_i rising while ro_valid_o is low           vs_readout: ``c_next_rise_valid_low``     unit_readout,
+                                                                                                         top_after_transient,
+                                                                                                         top_corners, top_e2e
+a readout taken to its last byte                               vs_readout: ``c_readout_complete``        unit_readout,
+                                                                                                         top_after_transient, top_arm,
+                                                                                                         top_corners, top_e2e,
+                                                                                                         top_stream, top_targets
+error case: rst_n in operation                                 vs_detect: ``c_err_reset_in_operation``   unit_detect, top_corners
+CORDIC vectoring in four quadrants, on the axes, at +-pi       vs_cordic: covergroup ``cg_cordic_vec``   unit_cordic, unit_detect,
+                                                                                                         every top-level test
+CORDIC rotation angle in four quadrants, on the axes, at +-pi  vs_cordic: covergroup ``cg_cordic_rot``   unit_cordic, unit_detect,
+                                                                                                         top_after_transient, top_arm,
+                                                                                                         top_corners, top_e2e,
+                                                                                                         top_stream, top_targets
+coarse angle near +pi and near -pi                             vs_detect: ``c_coarse_angle_*``           unit_detect,
+                                                                                                         top_after_transient,
+                                                                                                         top_corners,
+                                                                                                         top_transients_ringing
+fine angle near +pi and near -pi                               vs_detect: ``c_fine_angle_*``             unit_detect,
+                                                                                                         top_after_transient, top_arm,
+                                                                                                         top_corners, top_e2e,
+                                                                                                         top_targets
+offset near +0.5 and -0.5 spacing                              vs_detect: ``c_cfo_near_*``               unit_detect,
+                                                                                                         top_after_transient, top_arm,
+                                                                                                         top_corners, top_e2e,
+                                                                                                         top_targets
+N_CAP below DEPTH                                              vs_detect: ``c_ncap_below_depth``         unit_detect,
+                                                                                                         top_after_transient, top_arm,
+                                                                                                         top_corners, top_e2e,
+                                                                                                         top_targets
+N_CAP equal to DEPTH                                           vs_detect: ``c_ncap_equal_depth``         unit_detect,
+                                                                                                         top_after_transient,
+                                                                                                         top_corners, top_stream
+sample index wrap at the front end                             vs_front: ``c_index_wrap``                unit_front, top_stream,
+                                                                                                         top_transients,
+                                                                                                         top_transients_impulse,
+                                                                                                         top_transients_ringing
+sample index wrap at the detector                              vs_detect: ``c_result_index_wrap``        unit_detect, top_stream,
+                                                                                                         top_transients,
+                                                                                                         top_transients_impulse,
+                                                                                                         top_transients_ringing
+search time-out count at 255                                   vs_detect: ``c_timeout_count_saturated``  unit_detect
+fine rejection count at 255                                    vs_detect: ``c_reject_count_saturated``   unit_detect
+edge rejection count at 255                                    vs_detect: ``c_edge_count_saturated``     unit_detect
+=============================================================  ========================================  ==============================
+
+"Hit by" is from one run of ``make coverage`` on this release: all ten
+modules passed (the lowest, vs_cordic, at 92.6 % of lines and 90.0 % of
+branches), 38 cover points hit, none missed.
