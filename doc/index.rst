@@ -45,3 +45,16 @@ table.
    readout
    model
    verification
+   formal
+
+Companion blocks
+----------------
+
+Blocks of the same receiver, each with its own top module, package,
+configuration struct, file list and tests, each usable alone:
+
+.. toctree::
+   :maxdepth: 1
+
+   fft_framer/index
+   agc_loop/index

@@ -9,16 +9,29 @@ from the design.
 Make targets
 ------------
 
-======  =======================================================================
-target  what it runs
-======  =======================================================================
-lint    Verilator --lint-only -Wall and slang on the RTL, Verible format check;
-        every waiver in ``lint/`` has its reason beside it
-test    every unit and top-level test and the model's own checks, fixed seeds,
-        assertions on, random initial state; prints ``N passed, N failed``
-elab    Yosys with read_slang reads the whole design under SYNTHESIS and fails
-        on any latch, combinational loop, undriven or multiply driven net
-======  =======================================================================
+========  =======================================================================
+target    what it runs
+========  =======================================================================
+lint      Verilator --lint-only -Wall and slang on the RTL, Verible format check;
+          every waiver in ``lint/`` has its reason beside it
+test      every unit and top-level test and the model's own checks, fixed seeds,
+          assertions on, random initial state; prints ``N passed, N failed``
+elab      Yosys with read_slang reads the whole design under SYNTHESIS and fails
+          on any latch, combinational loop, undriven or multiply driven net
+coverage  every unit and top-level test again with Verilator line, branch and
+          user coverage, merged: at least 90 % of lines and of branches in each
+          module, every cover point of section *Cover points* hit
+formal    the SymbiYosys proofs of section *Proofs*
+mutants   the 30 deliberate test bugs of ``tests/mutants/mutants.tsv``, each on a
+          copy of the tree, run against the test named for it: every one killed,
+          at most two waived with a reason
+pnr       outside CI: the stock OpenROAD flow to a routed, extracted layout at the
+          slow and fast corners (``flow/``)
+gl        outside CI, after pnr: the flow's netlist from unknown state in Icarus
+          (every output known and at its reset value through reset, arm, a
+          stream and a second reset), and top_e2e in Verilator on the netlist
+          flattened with the cells' Liberty functions
+========  =======================================================================
 
 Assertions in the RTL
 ---------------------
