@@ -25,9 +25,12 @@ export ADDITIONAL_GDS = $(PLATFORM_DIR)/gds/$(SRAM_NAME).gds
 # The platform grid plus Metal5 stripes joining the macro's Metal4 supply pins.
 export PDN_TCL = $(FLOW_DIR)pdn.tcl
 
-# Macro plus a few thousand cells; the power ring wants 20 um inside the die.
-export DIE_AREA = 0 0 1100 1100
-export CORE_AREA = 20 20 1080 1080
+# The macro (784 x 627 um) and about 200,000 um2 of standard cells; the power
+# ring wants 20 um inside the die. The macro sits in the core's top-left corner
+# (flow/macro_place.tcl), the logic in the band below and beside it.
+export DIE_AREA = 0 0 1000 1000
+export CORE_AREA = 20 20 980 980
+export MACRO_PLACEMENT_TCL = $(FLOW_DIR)macro_place.tcl
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 20 20
 export USE_FILL = 1
