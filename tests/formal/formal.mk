@@ -8,6 +8,9 @@ FORMAL_LIMIT ?= 300
 
 # <proof>_SBY: the sby file in tests/formal; <proof>_TASK: its task, if any.
 # The longest first, so that a parallel run ends soonest.
+# Bounded checks (specification, "Proofs": the engine invariant did not close
+# by induction); they pass at their depth but are not proofs.
+FORMAL_BOUNDED := engine
 FORMAL_PROOFS := engine slot_sched readout detect front_cps16 front_cps255 cordic sync mul ring_ram
 engine_SBY := engine
 engine_TASK := bounded
@@ -43,12 +46,13 @@ formal:
 	@rm -f $(foreach p,$(FORMAL_PROOFS),$(FORMAL_OUT)/$(p).result)
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(FORMAL_PROOFS)) || true; \
-	pass=0; fail=0; \
+	pass=0; bounded=0; fail=0; \
 	for p in $(FORMAL_PROOFS); do \
 	  r=$$(cat $(FORMAL_OUT)/$$p.result 2>/dev/null || echo FAIL); \
-	  if [ "$$r" = PASS ]; then pass=$$((pass+1)); \
+	  if [ "$$r" = PASS ] && echo " $(FORMAL_BOUNDED) " | grep -q " $$p "; then bounded=$$((bounded+1)); \
+	  elif [ "$$r" = PASS ]; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); echo "FAILED: $$p (log: $(FORMAL_OUT)/$$p/logfile.txt)"; fi; \
 	done; \
 	echo "formal: run time $$(( $$(date +%s) - start )) s"; \
-	echo "formal: $$pass proved, $$fail failed"; \
+	echo "formal: $$pass proved, $$fail failed; bounded checks passed: $$bounded"; \
 	test $$fail -eq 0
