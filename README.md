@@ -272,6 +272,11 @@ and checks not run:
   decay_step 1) and hyst >= 20. With volley_sync's det_o on hold_i the
   gain stays frozen from a detection until the host re-arms volley_sync.
   The gain code can only be set by reset (gain_init).
+* Repeated code: the three SRAM behavioral models in `rtl/sim/` differ
+  only in their widths; the companions' front ends, ring wrappers, PRNG
+  and power grid repeat volley_sync's so that each block stands alone;
+  and the AGC and FFT benches repeat driver and scoreboard code between
+  their unit, top and joint benches. None of it is factored yet.
 * Tool limits met here: Verilator samples `disable iff` only at clock
   edges, so a reset pulse between two edges can trip an assertion that
   started before it; `--x-initial unique` gives every element of an
