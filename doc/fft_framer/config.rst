@@ -6,15 +6,17 @@ is the shipped configuration. The tests build a second one, the same
 with cp_len = 0, for back-to-back symbols (declared in the bench). The
 widths of the datapath are package constants derived for this geometry
 (section *Bit-true arithmetic*); a field may only move inside its legal
-range; ``ff_framer`` stops elaboration with an error on a field outside
-it.
+range; ``ff_framer`` (and so the top, which instantiates it) stops
+elaboration with an error on a field outside it.
 
 ================  =======  ============  ===============================================
 field             default  legal range   meaning
 ================  =======  ============  ===============================================
 clks_per_sample   16       16 .. 255     minimum clocks between accepted strobes
-cp_len            128      0 .. 496      cyclic prefix of a payload symbol, samples;
-                                         the same value as volley_sync's cp_len
+cp_len            128      0 .. 495 - b  cyclic prefix of a payload symbol, samples;
+                                         the same value as volley_sync's cp_len;
+                                         cp_len + b <= CP_LEN_MAX = 495 (0 .. 487
+                                         at the default back-off)
 fft_len           512      512           transform size, element C's symbol length
 ring_depth        2048     2048          lookback ring, samples (one macro)
 drop_margin       16       16            samples of slack kept before the ring
@@ -32,45 +34,40 @@ and leave cp_len - 8 = 120 samples of the default prefix for the
 channel's delay spread and an early boundary. Every sample of back-off
 also costs one sample of ring margin (below), hence the limit of 16.
 
-Why cp_len stops at 496: at the pulse the oldest sample of reference
-window 0 lies 1,536 + cp_len + b samples back, and a window may start
-loading only while that distance is at most ring_depth - drop_margin =
-2,032 (section *Framing*). Without back-off that gives cp_len <= 496;
-the back-off takes b samples of it, and every sample written between
-the pulse and reference 0's ``win_o`` takes one more, so both
-references are kept while cp_len + b <= 496 - (samples written). How
-far cp_len may go depends on what the pulse finds (16 clocks per
-sample, consumer always ready):
+Why cp_len + b stops at 495: a pulse abandons every window of an
+earlier pulse that has not begun to unload (section *Framing*), so
+its reference 0 always finds a free buffer and is decided two clocks
+after the pulse, in every state of the block. Its oldest sample is
+then 1,536 + cp_len + b + w samples back (w = 1 if a sample was
+presented in the pulse clock, else 0), and a window may start loading
+only while that distance is at most ring_depth - drop_margin = 2,032.
+So both references are kept in every state, for every pulse clock,
+while
 
-==========================================  ===============  =======  ========  ===========  ===========
-the pulse finds                             win_o within     samples  cp_len    both refs    both refs
-                                            (clocks)         written  + b <=    cp_backoff   cp_backoff
-                                                                                = 8          = 16
-==========================================  ===============  =======  ========  ===========  ===========
-framer idle, a buffer free, pulse in        3                0        496       0 .. 488     0 .. 480
-cycle 1 (volley_sync's)
-the same, pulse in cycle 15, or in cycle 0  3                1        495       0 .. 487     0 .. 479
-of the next sample
-a load in progress (a restart in LOAD)      560 + 3          36       460       0 .. 452     0 .. 444
-both buffers holding windows (a pulse       4,662 + 514 + 4  324      172       0 .. 164     0 .. 156
-during the previous pulse's backlog, or
-shortly after its last window was loaded)
-==========================================  ===============  =======  ========  ===========  ===========
+.. code-block:: text
 
-(In every row the limit lies above cp_backoff, so b = cp_backoff
-there; with cp_backoff = 0 the limits are those of the fourth column.)
-The last row waits for the older buffer's transform and unload. So,
-with the default back-off, both references are guaranteed for cp_len
-0 .. 164 (0 .. 156 at cp_backoff = 16). Above it reference 0 may be
-dropped (``drop_o``, counted), and above 496 - cp_backoff (488 by
-default) it always is; reference 1 and the payload windows are kept
-for every legal cp_len and cp_backoff (reference 1 has 512 samples more
-of margin). With ``ref_windows_i`` = 1 each limit moves up by 512 and
-with 0 there is none, but the configuration is checked against the
-worst case. The legal range of cp_len stays 0 .. 496, the limit
-without back-off. volley_sync allows cp_len up to 511; from
-497 - cp_backoff (489 by default) to 511 the framer loses reference
-window 0 (dropped, flagged, counted) and keeps everything else.
+   cp_len + b <= CP_LEN_MAX = ring_depth - drop_margin - 3 * fft_len - 1 = 495
+
+Reference 1 has 512 samples more of margin and waits at most for one
+unload (section *Framing*: 477 samples inside the deadline with a
+ready consumer). The legal range is exactly this bound: a cp_len with
+cp_len + min(cp_backoff, cp_len) > 495 stops elaboration, so no legal
+configuration can silently lose a reference window.
+
+==============  ==========================  ==============================
+cp_backoff      b at the largest cp_len     legal cp_len
+==============  ==========================  ==============================
+0               0                           0 .. 495
+8 (default)     8                           0 .. 487
+16              16                          0 .. 479
+==============  ==========================  ==============================
+
+volley_sync allows cp_len up to 511; with the framer behind it the
+shared cp_len ends at 495 - cp_backoff. With ``ref_windows_i`` = 1 or
+0 the first window is reference 1 or payload 1, with 512 or more
+samples of margin, but the configuration is checked against the worst
+case. A stalled consumer can still cost reference 1 (a drop, flagged
+and counted); section *Framing* says exactly when.
 
 Run-time settings (``ref_windows_i``, ``sym_count_i``, ``inverse_i``,
 ``enable_i``) are ports, not fields, so one build covers every mode.
@@ -107,4 +104,7 @@ BFLY_PERIOD     2       clocks per butterfly
 BFLY_WR         7       write cycle of a butterfly, after its read in cycle 0
 STAGE_CLKS      518     clocks from a stage's first read to the next stage's
 XFORM_CLKS      4662    9 x STAGE_CLKS
+CP_LEN_MAX      495     largest cp_len + b: ring_depth - drop_margin - 3 fft_len - 1
+CP_BACKOFF_MAX  16      largest cp_backoff
+ABANDON_MAX     2       most windows one pulse can abandon
 ==============  ======  ===============================================================

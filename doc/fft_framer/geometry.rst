@@ -30,8 +30,7 @@ payload k >= 1  PAY k  [s0 - 512 + (k-1)(512 + cp_len) - b,        -512 + (k-1)(
 Why the back-off: volley_sync's boundary may be late by up to 8
 samples (its timing target). A window placed exactly at a late boundary
 takes the first samples of the next symbol (inter-symbol
-interference: about -22 dB EVM one sample late, -15 dB five samples
-late). A window moved b samples into the cyclic prefix takes none as
+interference, below). A window moved b samples into the cyclic prefix takes none as
 long as the boundary is at most b late, less the channel's delay
 spread; an early boundary moves it further into the prefix. Inside the
 prefix the window is a cyclic shift of the symbol, so its bins differ
@@ -54,6 +53,41 @@ At the pulse, references 0 and 1 and payload 1 are already in the
 ring: the backlog. Payload k >= 2 is framed in real time: it becomes
 ready when its last sample, s0 - 512 + (k-1)(512 + cp_len) - b + 511,
 has been written, b samples before the symbol's own last sample.
+
+Boundary errors
+---------------
+
+With tau = (estimated B) - (true B), positive when the estimate is
+late, every window sits tau - b samples after its nominal place (the
+derotation takes the estimate's B as its reference, so the phase ramp
+follows the estimate). Let s be the channel's delay spread in samples.
+
+=========================  ==================================  =========================================
+boundary error             payload windows                     reference windows
+=========================  ==================================  =========================================
+-(cp_len - b - s) <= tau   a cyclic shift of the symbol: no    inside element C: no interference
+<= b                       interference; bin k times
+                           exp(+j 2 pi k tau / 512) besides
+                           the back-off's phase (section
+                           *Interface*)
+tau > b (late beyond the   the last tau - b samples come from  reference 1: its last tau - b samples come
+back-off)                  the next symbol's cyclic prefix:    from payload 1's prefix (interference);
+                           inter-symbol interference           reference 0 moves into copy 2 of C and is
+                                                               unaffected up to tau = 512 + b
+tau < -(cp_len - b - s)    the first samples come from the     both move into the copy before theirs:
+(early beyond the prefix)  previous symbol's tail and its      unaffected while b - tau <= 512 - s
+                           channel echo: interference          (reference 0 then reaches the guard
+                                                               copy's start)
+=========================  ==================================  =========================================
+
+Beyond the back-off the interference grows with every sample: for
+m = tau - b late samples, independent symbols of equal power put about
+2m/512 of the window's energy into an error spread over all bins
+(about -24 dB at m = 1, -17 dB at m = 5, -14 dB at m = 10), an
+estimate, not measured. Reference 1 then differs from reference 0, so
+a channel estimate from both also degrades. Within the back-off (at
+the defaults: up to 8 samples late and 120 - s early, which covers
+volley_sync's timing target of 8 samples either way) nothing is lost.
 
 Lookback ring
 -------------

@@ -10,7 +10,9 @@ last two copies of element C, then every payload symbol with its
 cyclic prefix stripped. Each window is rotated by the offset estimate,
 transformed by a memory-based 512-point FFT with block floating point,
 and delivered as 512 subcarrier values in natural order on a
-valid/ready stream.
+valid/ready stream. A new pulse abandons the windows of the previous
+one that have not begun to leave, so both reference windows of every
+pulse are framed for every legal cyclic prefix.
 
 The block is usable alone: its own package ``ff_pkg``, configuration
 struct ``ff_cfg_t``, file lists (``rtl/fft_framer/fft_framer.f`` for
@@ -30,7 +32,7 @@ backwards from the pulse.
                  +----------------------------------------------------------------+
    smp_*_i ----->| ff_front --smp--> ff_loader ==port==> ff_ring_ram (1P_1024x64)  |
                  |  pacing, index      |   ^ win / done                           |
-   sym_start_i ->| ff_framer ----------+---+  (window list, phases, drops)        |
+   sym_start_i ->| ff_framer ----------+---+  (window list, phases, drops, abandon)|
    cfo_i ------->|     |               v                                          |
    enable_i ...->|     |          ff_derot (table rotator, 4 multipliers)         |
                  |     |               v ld                                       |

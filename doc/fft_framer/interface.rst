@@ -46,9 +46,12 @@ overrun_o           1      out  sync          0      sticky: an early strobe was
 restart_o           1      out  sync          0      sticky: a pulse restarted framing
 drop_o              1      out  sync          0      sticky: a window was dropped
 nocfo_o             1      out  sync          0      sticky: a pulse came without cfo_valid_i
+abandon_o           1      out  sync          0      sticky: a pulse abandoned windows of an
+                                                     earlier pulse
 overrun_cnt_o       8      out  sync          0      early strobes, saturating at 255
 restart_cnt_o       8      out  sync          0      restarts by pulse, saturating
 drop_cnt_o          8      out  sync          0      dropped windows, saturating
+abandon_cnt_o       8      out  sync          0      abandoned windows, saturating
 busy_o              1      out  sync          0      framing, or a window in the engine
 ==================  =====  ===  ============  =====  ==========================================
 
@@ -80,7 +83,8 @@ that equalizes with a channel known otherwise multiplies bin k by
 exp(+j 2 pi k b / 512) (forward). A boundary that is tau samples late
 leaves the window at tau - b from the nominal one: no inter-symbol
 interference while tau <= b, less the channel's delay spread, and a
-further exp(+j 2 pi k tau / 512) on every bin.
+further exp(+j 2 pi k tau / 512) on every bin; beyond the back-off
+see section *Windows*, boundary errors.
 
 Integration requirements
 ------------------------
@@ -93,7 +97,9 @@ Integration requirements
   flops on the same clock. ``cfo_i`` is stable while ``cfo_valid_i`` is
   high (volley_sync holds it until its next arm).
 * volley_sync's ``cp_len`` and the framer's ``cp_len`` (configuration
-  struct) are the same value.
+  struct) are the same value, and cp_len + min(cp_backoff, cp_len)
+  <= 495 (section *Configuration*): at the default back-off of 8 the
+  framer takes volley_sync's cp_len up to 487, not up to 511.
 * ``enable_i``, ``ref_windows_i``, ``sym_count_i``, ``inverse_i`` are
   stable from one clock before a pulse to one clock after it;
   ``enable_i`` may fall at any time and then stays low for at least one
@@ -124,6 +130,8 @@ front end presents n                    cycle 0 of n
 ring write of n                         cycle 1 of n
 overrun_o rises for an early strobe     clock after the strobe
 pulse from volley_sync (s0 = n)         cycle 1 of n
+abandon of the earlier pulse's windows  cycle 2 of n (the clock after the
+                                        pulse; section *Framing*)
 first ring read of the first window     5 clocks after the pulse (6 if a
                                         sample is presented in between)
 ======================================  ===========================

@@ -42,15 +42,17 @@ at cp_len = 0, symbols arrive every 8,192 clocks, windows leave every
 waits for each symbol's last sample.
 
 Ring safety: the oldest waiting sample of the backlog is reference 0's
-first, 1,536 + cp_len + b samples old at the pulse and read within 6
-clocks when the pulse finds the framer idle and a buffer free. A pulse
-into a busy engine (a restart, or a pulse during the previous backlog)
-waits up to 5,180 clocks (324 samples) for a buffer, so both
-references are guaranteed for cp_len + b <= 172: cp_len <= 164 at the
-default cp_backoff of 8, <= 156 at 16, <= 172 at 0; above it reference
-0 may be dropped and flagged (section *Configuration*). Payload 1
-waits at most about 5,740 clocks (360 samples) for a buffer, so D stays
-below 512 + b + 360 <= 888. A real-time payload window is read as soon as a
+first, 1,536 + cp_len + b samples old at the pulse. A pulse abandons
+every window of an earlier pulse that has not begun to unload (section
+*Framing*), so in every state a buffer is free two clocks after the
+pulse: reference 0 is decided then and read within 3 clocks of
+``win_o``, and both references are guaranteed for cp_len + b <= 495,
+the whole legal range (section *Configuration*). A window that was
+unloading at the pulse is the only wait left: with a ready consumer it
+is out within 516 clocks, before reference 0's load ends, so the
+latencies above hold whatever the pulse finds. Payload 1 waits at most
+about 5,740 clocks (360 samples) for a buffer, so D stays below
+512 + b + 360 <= 888. A real-time payload window is read as soon as a
 buffer is free; with a ready consumer D never exceeds 511 + 300.
 
 Stalled consumer
@@ -61,7 +63,11 @@ transforms, then the framer waits. A waiting window is dropped whole
 when D passes 2,032: a real-time payload window survives a stall of
 (2,032 - 511) x 16 = 24,336 clocks after the window's last sample. Nothing is
 ever cut: a window that began unloading leaves complete, whatever the
-stall.
+stall, and a pulse never abandons it. A pulse during a stall loads and
+transforms its reference 0 in the other buffer; reference 1 waits for
+the stalled window's buffer and is dropped if sample ws1 + 2,033 is
+written first, 1,009 - cp_len - b samples after s0 (873 at the
+defaults, about 14,000 clocks; section *Framing*).
 
 The performance tests (section *Verification*) measure these figures:
 the pulse-to-last-bin latency, the window period over a long run of

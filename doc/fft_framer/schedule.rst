@@ -33,6 +33,16 @@ about 512 x 16/15 + 4 = 551 clocks at 16 clocks per sample.
 Read data is on ``rsp_o`` in the clock after the read and is captured
 by the loader at the end of that clock.
 
+Clock by clock, the loader forms a read in clock c (on the port in
+c + 1) when it holds a window with samples left to read, no sample is
+presented in c, no read is on the port in c, and its four-sample FIFO
+has room: the count after this clock's push and pop plus the samples
+of the new read is at most 4. A read of the word of sample a brings
+two samples if a is even and two or more are left, else one. The
+answer is pushed into the FIFO in the clock after the read; in every
+clock in which the FIFO is not empty one sample is popped, with its
+phase, into the loader's output register (``rot_o`` the next clock).
+
 Butterfly
 ---------
 
@@ -88,6 +98,45 @@ transform              the butterfly table, both banks     T_0 .. T_0 + 4661;
 unload bin k           read x = bitrev9(k), one bank a     from T_0 + 4662, one bin a
                        clock; data the next clock          clock while ready
 =====================  ==================================  ===========================
+
+Buffer phases, clock by clock
+-----------------------------
+
+========  ================================================  ===============================
+phase     entered in the clock after                        left
+========  ================================================  ===============================
+EMPTY     reset; bin 511 taken from ``fout_o``; an abandon   ``first`` taken from ``ld_i``
+          (every phase but UNLOAD)
+LOAD      ``first`` taken (the buffer named by the load      ``last`` taken, or an abandon
+          pointer)
+FULL      ``last`` taken                                    transform start, or an abandon
+XFORM     transform start: the first clock in which the     after T_0 + 4,660, or an
+          buffer is FULL, no transform runs and it is the   abandon
+          transform pointer's buffer (T_0 the clock after)
+DONE      the last clock of the transform (T_0 + 4,660)     first unload read formed, or
+                                                            an abandon
+UNLOAD    the first unload read formed (the unload          bin 511 taken from ``fout_o``
+          pointer's buffer, its FIFO has room)
+========  ================================================  ===============================
+
+Unload, clock by clock: in clock c the engine forms the read of bin k
+(on the bank in c + 1, the value on ``fout_o`` from c + 4) when the
+unload pointer's buffer is in DONE or UNLOAD, bins are left, and its
+four-entry output FIFO has room for it and for the reads of clocks
+c - 1 .. c - 3: count + reads in flight + 1 <= 4, plus one if a value
+is taken from ``fout_o`` in c. A value is taken from ``fout_o`` in
+every clock in which it is valid and ``fout_ready_i`` is high. ff_out
+drives ``fout_ready_o`` high while its skid register is empty; its
+output register takes a value when it is empty or its value is taken
+at the port, and a value the engine hands over while the output
+register is held goes into the skid register.
+
+The load, transform and unload pointers each step to the other buffer
+when their phase ends (``last`` taken, transform's last clock, bin 511
+taken). An abandon points the load and transform pointers at the
+buffer that is not unloading; if none is unloading, at the unload
+pointer's buffer; if bin 511 of the unloading buffer is taken in the
+abandon clock itself, all three point to the other buffer.
 
 A buffer is in exactly one phase at a time, and the butterfly unit
 serves one buffer at a time. So the load of one buffer overlaps the

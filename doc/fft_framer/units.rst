@@ -21,24 +21,31 @@ ff_front        pacing (accept or discard early), index,        smp_valid_i, smp
                 cycle-0 sample register                         smp_o (SMP_T), early_o
 ff_ring_ram     ring wrapper: 2,048 x 24-bit logical ring on    req_i (RING_REQ_T); rsp_o
                 one RM_IHPSG13_1P_1024x64_c2_bm_bist            (RING_RSP_T, clock after a read)
-ff_loader       owns the ring port: writes every accepted       smp_i, win_i (WIN_T); ring_req_o,
-                sample, reads the commanded window, unpacks     ring_rsp_i, rot_o (ROT_T), busy_o,
-                two samples a word, steps the phase             wr_idx_o, fill_o
+ff_loader       owns the ring port: writes every accepted       smp_i, win_i (WIN_T), abandon_i;
+                sample, reads the commanded window, unpacks     ring_req_o, ring_rsp_i, rot_o
+                two samples a word, steps the phase; stops      (ROT_T), busy_o, wr_idx_o, fill_o
+                on an abandon
 ff_framer       framing state machine: window list, window      smp_i, sym_start_i, cfo_i,
-                start phases, readiness and drop decisions      cfo_valid_i, enable_i,
-                                                                ref_windows_i, sym_count_i,
+                start phases, readiness and drop decisions,     cfo_valid_i, enable_i,
+                the abandon command                             ref_windows_i, sym_count_i,
                                                                 inverse_i, wr_idx_i, fill_i,
                                                                 loader_busy_i, ld_last_i,
                                                                 ld_ready_i; win_o, restart_o,
-                                                                drop_o, nocfo_o, busy_o
-ff_derot        rotator: table lookup, four real products,      rot_i (ROT_T); ld_o (LD_T),
-                rounding; fixed latency DEROT_LAT = 4           DEROT_LAT clocks later, last_o
-ff_fft          transform engine (below)                        ld_i (LD_T); ld_ready_o, fout_o
-                                                                (FOUT_T), fout_ready_i, idle_o
+                                                                drop_o, nocfo_o, abandon_o,
+                                                                abandon_load_o, busy_o
+ff_derot        rotator: table lookup, four real products,      rot_i (ROT_T), abandon_i; ld_o
+                rounding; fixed latency DEROT_LAT = 4;          (LD_T), DEROT_LAT clocks later,
+                flushed on an abandon                           last_o
+ff_fft          transform engine (below)                        ld_i (LD_T), abandon_i;
+                                                                ld_ready_o, fout_o (FOUT_T),
+                                                                fout_ready_i, idle_o,
+                                                                abandon_bufs_o
 ff_out          output skid buffer, sticky flags, counts,       fout_i; fout_ready_o, the out_*
                 busy_o                                          ports, early_i, restart_i,
-                                                                drop_i, nocfo_i, clr_i, the flag
-                                                                and count ports, framer_busy_i,
+                                                                drop_i, nocfo_i,
+                                                                abandon_load_i, abandon_bufs_i,
+                                                                clr_i, the flag and count
+                                                                ports, framer_busy_i,
                                                                 engine_idle_i, busy_o
 fft_framer      top level: the ports of *Interface*,            --
                 instances only
@@ -74,6 +81,15 @@ Its contract at the ports of ``ff_fft``:
   ``last`` on bin 511. Windows leave in load order. Once bin 0 of a
   window is on ``fout_o``, the rest follow as fast as ``fout_ready_i``
   allows.
+* **Abandon.** In a clock with ``abandon_i`` high the engine takes no
+  value from ``ld_i``, forms no bank access of the transform and starts
+  no unload; every buffer in LOAD, FULL, XFORM or DONE is EMPTY from
+  the next clock, the transform stops, and a buffer in UNLOAD goes on
+  unloading. ``abandon_bufs_o`` (0 .. 2, combinational from the buffer
+  phases, zero without ``abandon_i``) is the number of buffers in FULL,
+  XFORM or DONE in that clock. ``ld_ready_o`` is high from the next
+  clock; the next load, transform and unload after the unloading
+  buffer use the other buffer.
 * ``idle_o`` (a flop) is high when neither buffer holds a window.
 * Reset empties both buffers; the contents of the macros are never
   cleared and never read before written.
@@ -97,3 +113,16 @@ Signals between units
   since reset, saturating at RING_DEPTH.
 * ``restart_o``, ``drop_o``, ``nocfo_o`` of ff_framer: one-clock event
   pulses; ff_out turns them into flags and counts.
+* ``abandon_o`` of ff_framer: a flop, high in the clock after every
+  pulse (the abandon clock); the loader, the derotator and the engine
+  act on it in that clock. ``abandon_load_o``, high in the same clock
+  if the framer was in LOAD in the pulse clock without ``ld_last_i``
+  (a window in the loader or the derotator, or in a buffer in LOAD).
+  ff_out adds ``abandon_load_i`` + ``abandon_bufs_i`` to the abandon
+  count in the abandon clock (section *Framing*, the abandon rule).
+* In the abandon clock the loader forms no read and sends nothing to
+  the derotator, and ignores the answer of a read that is on the ring
+  port in that clock; from the next clock it is idle (``busy_o`` low,
+  FIFO empty). The derotator clears its pipeline's valid bits: nothing
+  of the abandoned load reaches ``ld_o`` after the abandon clock, and
+  ``ld_o`` in the abandon clock is not taken.

@@ -9,16 +9,32 @@ implementation in a bench, never from the RTL.
 Reference model
 ---------------
 
-A bit-true C model of the whole block, called over DPI-C: front-end
-pacing, ring and window geometry, the framing state machine (windows,
-drops, restarts), the derotation phase and rotator, the transform with
-its block floating point and the output order, all from section
-*Bit-true arithmetic* and *Framing*. Beside it a double-precision DFT
-scores SQNR, and an exact double-precision rotator checks the
-rotator's error bound. Frames come from a generator of the model's own
-(element C and random QPSK payload with a cyclic prefix, offset, taps,
-AWGN, 12-bit quantization), seeded by names as in volley-sync (seed =
-FNV-1a of the name, names listed in ``tests/cases/``).
+Two C models of the whole block, called over DPI-C, both from this
+specification:
+
+* the *block model*, bit-true and window by window: front-end pacing,
+  ring and window geometry, the window list of every pulse, the
+  derotation phase and rotator, the transform with its block floating
+  point and the output order (sections *Bit-true arithmetic*,
+  *Windows*, *Framing*); every window of a list is computed as soon as
+  its last sample is in the ring;
+* the *clock-level model* of the control, stepped once per clock with
+  the block's inputs: pacing and ring writes, the framer's states and
+  decisions with the abandon rule, the loader's reads and FIFO, the
+  derotator's latency, the engine's buffer phases, pointers and unload
+  FIFO, the output stage's skid register, flags and counts (sections
+  *Framing*, *Schedule*, *Units and ports*). It names each value at
+  the output by its window (pulse, kind, index) and bin; the value
+  itself comes from the block model. Its engine part also runs alone
+  for the engine's unit bench, and with the engine left out for the
+  framer's.
+
+Beside them a double-precision DFT scores SQNR, and an exact
+double-precision rotator checks the rotator's error bound. Frames come
+from a generator of the model's own (element C and random QPSK payload
+with a cyclic prefix, offset, taps, AWGN, 12-bit quantization), seeded
+by names as in volley-sync (seed = FNV-1a of the name, names listed in
+``tests/cases/``).
 
 Make targets and tests
 ----------------------
@@ -28,59 +44,152 @@ block as for volley_sync (the elaboration asserts five macro
 instances: one RM_IHPSG13_1P_1024x64_c2_bm_bist, four
 RM_IHPSG13_1P_256x32_c2_bm_bist, and no inferred memory).
 
-=================  ==================================================================
-test               checks
-=================  ==================================================================
-ff_model_self      model alone: its FFT against double precision on the SQNR inputs
-                   (targets of *Bit-true arithmetic*), BFP bounds (no component
-                   beyond 23172, normalized inputs within 2^13) on random,
-                   full-scale, impulse, DC, single-bin and worst-case corner inputs,
-                   rotator error bound, phase closed form against the incremental form
-ff_model_numpy     the model against NumPy: its double-precision DFT against
-                   ``numpy.fft``, its BFP transform and derotation against an
-                   independent vectorized form, and the window starts, offsets and
-                   too-old flags of frames through the block model
-ff_unit_front      strobes at 15, 16, 17 clocks, continuous strobes, random gaps,
-                   index wrap, early_o, reset in operation
-ff_unit_ring       random reads and writes against a bench model, both lanes, wrap,
-                   random initial contents never observed unwritten; words and
-                   lanes seen through the behavioral model's array
-ff_unit_derot      random samples and phases, all quadrants, both rails, back to
-                   back and with gaps: every output against the model, latency
-                   exactly DEROT_LAT
-ff_unit_fft        the engine alone against the model: random, full-scale,
-                   backed-off, tones at every bin, impulse, all-equal extremes,
-                   inputs that force shift 2 at stages 0 and 1 (the only stages
-                   where it can occur); forward and inverse;
-                   loads with gaps, back-to-back windows, random stalls of
-                   fout_ready_i; exponent and every bin exact; schedule assertions
-ff_unit_framer     framer with loader, ring and derotator against the model's
-                   framing: pulses in every state, restarts, ref_windows_i 0, 1, 2,
-                   sym_count_i 0, 1, many, enable_i falling, nocfo, drops at the
-                   deadline (a bench-driven ld_ready_i), index wrap; variants at
-                   cp_len 0 (no back-off), 488 (reference 0 exactly at the
-                   deadline, b = 8), 496 (reference 0 always dropped, b = 8) and
-                   cp_len 5 with cp_backoff 16 (b = 5)
-ff_top_frames      whole block against the model: seeded frames (pulse and cfo from
-                   the model's truth), every value, bin, kind, index, exponent,
-                   flags and counts exact
-ff_top_stream      back-to-back symbols (cp_len = 0) and default cp_len, 16 clocks
-                   per sample, 200 windows: no drop; window period and pulse-to-
-                   last-bin latency printed against 6,144
-ff_top_stall       random and long consumer stalls: only whole windows missing,
-                   drop count equal to the model's, delivered windows exact
-ff_top_sqnr        SQNR per window, full scale and 30 dB backed off (targets of
-                   *Bit-true arithmetic*), printed
-ff_top_vs          volley_sync driving the framer on seeded frames at 30 dB SNR:
-                   payload subcarriers equalized by the true channel, the known
-                   timing error tau and the back-off b (bin k times
-                   exp(+j 2 pi k (b - tau) / 512)) give error-free QPSK decisions,
-                   also at boundaries up to 8 samples late (tau <= b = 8, no
-                   inter-symbol interference); misses printed
-=================  ==================================================================
+Every top-level test compares the block with the clock-level model in
+every clock: ``out_valid_o``, the window, bin, value and exponent of
+every value, each flag and count, ``win_o`` and the engine's load port.
 
-Every test runs with assertions on, random initial state and fixed
-seeds, and includes a reset in operation.
+====================  ==================================================================
+test                  checks
+====================  ==================================================================
+ff_model_self         model alone: its FFT against double precision on the SQNR inputs
+                      (targets of *Bit-true arithmetic*), BFP bounds (no component
+                      beyond 23172, normalized inputs within 2^13) on random,
+                      full-scale, impulse, DC, single-bin and worst-case corner inputs,
+                      rotator error bound, phase closed form against the incremental
+                      form; the clock-level model against the latencies of *Framing*
+                      and *Performance*: a pulse into the idle block (``win_o`` at
+                      t + 3, first read at t + 5, the backlog out by 5,737, 10,402 and
+                      15,068 clocks), into a load beside a transform (two windows
+                      abandoned, reference 1 sent by t + 566), into an unload (it
+                      completes, then the new reference 0)
+ff_model_numpy        the model against NumPy: its double-precision DFT against
+                      ``numpy.fft``, its BFP transform and derotation against an
+                      independent vectorized form, and the window starts, offsets and
+                      too-old flags of frames through the block model
+ff_unit_front         strobes at 15, 16, 17 clocks, continuous strobes, random gaps,
+                      index wrap, early_o, reset in operation
+ff_unit_ring          random reads and writes against a bench model, both lanes, wrap,
+                      random initial contents never observed unwritten; words and
+                      lanes seen through the behavioral model's array
+ff_unit_derot         random samples and phases, all quadrants, both rails, back to
+                      back and with gaps: every output against the model, latency
+                      exactly DEROT_LAT; abandons, single and in consecutive clocks:
+                      nothing that entered in the abandon clock or the three before
+                      it comes out
+ff_unit_fft           the engine alone against the model: random, full-scale,
+                      backed-off, tones at every bin, impulse, all-equal extremes,
+                      inputs that force shift 2 at stages 0 and 1 (the only stages
+                      where it can occur); forward and inverse;
+                      loads with gaps, back-to-back windows, random stalls of
+                      fout_ready_i; exponent and every bin exact; schedule assertions;
+                      then abandons found in every buffer phase (loading, full,
+                      transforming, done, unloading) with every consumer: every clock
+                      against the engine part of the clock-level model
+                      (``ld_ready_o``, ``fout_o``'s window and bin,
+                      ``abandon_bufs_o``), abandoned windows never out, the others
+                      exact
+ff_unit_framer        framer with loader, ring and derotator, the engine played by the
+                      bench (its contract: ``ld_ready`` high in the clock after an
+                      abandon), every clock against the clock-level model: ``win_o``,
+                      restart, drop, nocfo, abandon and abandon-of-a-load events, every
+                      ring read, every sample and phase to the derotator, every
+                      derotated value; pulses in every state and frame cycle (loads
+                      stopped by a pulse), ref_windows_i 0 .. 3, sym_count_i 0, 1,
+                      many, enable_i falling, nocfo, drops at the deadline (a
+                      bench-driven ``ld_ready``), index wrap; reference 0 never lost
+                      to the deadline; variants at cp_len 0 (no back-off), 487 and
+                      495 without back-off (cp_len + b = 495: reference 0 sent at
+                      D = 2032 when a sample is presented in the pulse clock,
+                      ``ff_unit_framer_cp487``, ``ff_unit_framer_cp495_bo0``) and
+                      cp_len 5 with cp_backoff 16 (b = 5)
+ff_elab_cp_limit      the legal range: the block elaborates in Verilator (warnings
+                      fatal) and slang at cp_len + b = 495 (cp_backoff 8, 0, 16) and
+                      both stop with the framer's error one sample above
+ff_top_frames         whole block against the model: seeded frames (pulse and cfo from
+                      the model's truth), every value, bin, kind, index, exponent,
+                      flags and counts exact
+ff_top_stream         back-to-back symbols (cp_len = 0) and default cp_len, 16 clocks
+                      per sample, 200 windows: no drop; window period and pulse-to-
+                      last-bin latency printed against 6,144
+ff_top_sustain        a new pulse whenever the model shows the previous list's last
+                      window unloading (nothing to abandon, so a window always
+                      waits): the sustained period and the largest gap inside a
+                      backlog, printed against 6,144
+ff_top_stall          random and long consumer stalls: only whole windows missing,
+                      drop count equal to the model's, delivered windows exact
+ff_top_sqnr           SQNR per window, full scale and 30 dB backed off (targets of
+                      *Bit-true arithmetic*), printed
+ff_top_corners        reset after power-up, early strobes, inverse, nocfo, enable_i low,
+                      restarts, enable_i falling, clr_i with an event in its clock, a
+                      pulse with the ring still short
+ff_top_gaps           samples slower than one per 16 clocks: per frame a fixed gap of
+                      17, 255 or one between, or gaps drawn per sample from 17 .. 255,
+                      17 .. 20, 200 .. 255; some frames with early strobes; the pulse
+                      in a random clock of its sample's gap; reset in operation; also
+                      at clks_per_sample = 255 (``ff_top_gaps_cps255``: gaps of 255,
+                      256, 255 .. 295)
+ff_top_timing         boundary errors: the pulse placed from the frame's truth with a
+                      forced error tau; every window against the model; the payload
+                      bins, divided by the transmitted gain, the true channel and the
+                      window's shift tau - b (section *Interface*), give error-free
+                      QPSK decisions for every tau from -8 to +8; beyond (+9 .. +48,
+                      -9 .. -136) the decision errors and EVM are printed
+ff_top_wrap           the payload index wrap at 2^16 (cp_len = 0): with sym_count_i = 0
+                      the payload numbers run 65,528 .. 65,535, 0 .. 8 (each window
+                      against the model, which keeps the true distance of every sample
+                      from B); with sym_count_i = 65,535 the list ends at 65,535.
+                      Reaching 65,536 windows in real time takes about 5e8 clocks, an
+                      hour of simulation: the bench jumps instead. At cp_len = 0,
+                      65,408 windows are 511 x 2^16 samples, so after them every
+                      sample index, ring address and window start is the same, and
+                      with cfo a multiple of 512 so is every phase; only the payload
+                      number has moved on. The bench moves the framer's payload
+                      number (forced for one clock while the framer waits for a
+                      real-time window) and both models' lists by 65,408 windows
+                      together, then checks every window that follows
+ff_top_abandon        the abandon rule: a pulse in each of 21 states of the block, each
+                      reached 4 times from the model's state (idle; a window in the
+                      loader; loading beside a transform; a buffer full while the
+                      framer settles; full beside a transform; transforming while the
+                      framer waits or is idle; done with its first unload read in the
+                      pulse clock; done behind a stalled unload; unloading beside a
+                      transform, a load, or alone; bin 511 taken in the abandon clock;
+                      a stalled consumer with both buffers busy; waiting with the
+                      engine empty; two pulses in consecutive clocks; loading or full
+                      beside a transform with a sample presented in the pulse clock;
+                      the last value of a load, the last clock of a transform, and bin
+                      511 handed over with the next window done, each in the pulse
+                      clock);
+                      every clock against the model; the first window of every pulse
+                      sent 3 clocks after it, reference 1 within 566 clocks with a
+                      ready consumer, after the pulse at most the window that was
+                      unloading before the new first window, windows sent minus
+                      windows delivered equal to the abandon count, the model's cover
+                      points of the rule all reached; then counts saturating, clr_i in
+                      an abandon clock, reset in operation. Also at the largest
+                      cp_len + b = 495 (``ff_top_abandon_cp487``,
+                      ``ff_top_abandon_cp495_bo0``)
+ff_top_vs             volley_sync driving the framer on seeded frames at 30 dB SNR:
+                      payload subcarriers equalized by the true channel, the known
+                      timing error tau and the back-off b (bin k times
+                      exp(+j 2 pi k (b - tau) / 512)) give error-free QPSK decisions,
+                      also at boundaries up to 8 samples late (tau <= b = 8, no
+                      inter-symbol interference); no restart, drop or abandon; misses
+                      printed
+====================  ==================================================================
+
+Boundary errors beyond the back-off, as measured by
+``make test-ff_top_timing`` (one frame of three payload symbols each,
+30 dB SNR, 1,533 decisions, default cp_len 128 and back-off 8):
+error-free from tau = -120 to +24; EVM about -30 dB within the
+back-off, -24 dB at tau = +9, -18 dB at +12, -15.5 dB at +16 and -13 dB
+at +24; 1 decision error at +32 and 24 at +48; early, -27 dB at -120
+(the window at the start of the prefix) and -15 dB at -128 (8 samples
+of the previous symbol).
+
+Every simulation test runs with assertions on, random initial state
+and fixed seeds, and includes a reset in operation (ff_model_self and
+ff_model_numpy run the model alone, ff_elab_cp_limit only elaborates).
 
 Assertions in the RTL
 ---------------------
@@ -93,16 +202,27 @@ ff_front         accepted strobes at least clks_per_sample apart; an early strob
 ff_ring_ram      address in range; one access per clock; a write masks one lane
 ff_loader        a write in cycle 1 of every accepted sample; no read in a write
                  clock; at most one read every two clocks; samples to the
-                 derotator in order, 512 per window, first and last once
+                 derotator in order, 512 per window, first and last once; no
+                 window taken in an abandon clock, the load stopped by it and the
+                 answer of its read dropped
 ff_framer        win_o only with ld_ready_i high and loader idle; never two loads
                  at once; a sent window is ready and present; state legal; the
                  pending window's start against s0 from its kind and index (back-off
-                 included); the first window's phase equal to the closed form
-ff_derot         ld_o follows rot_i by exactly DEROT_LAT clocks
+                 included); the first window's phase equal to the closed form;
+                 abandon_o only in the clock after a pulse, abandon_load_o as the
+                 abandon rule counts it
+ff_derot         ld_o follows rot_i by exactly DEROT_LAT clocks; an abandon flushes
+                 the pipeline
 ff_fft_*         no bank asked twice in a clock; reads only in even, writes only in
                  odd clocks of a stage; multipliers only in c3 and c4; a buffer in
                  one phase; normalized inputs within 2^13; no stored component
-                 beyond 23172; 512 values per load; ld_ready_o falls after first
+                 beyond 23172; 512 values per load; ld_ready_o falls after first;
+                 one owner per bank port; an abandon empties every buffer not
+                 unloading, stops the transform, starts no new work, and
+                 abandon_bufs_o counts the buffers it empties
 ff_out           valid/ready: data stable while valid and not ready; 512 values per
-                 window, last on bin 511; counts saturate
+                 window, last on bin 511; counts saturate; at most two windows
+                 abandoned a pulse, the abandon count grows by their number, its
+                 flag with it
+fft_framer       an abandon leaves a buffer free (ld_ready) and comes with a pulse
 ===============  =================================================================

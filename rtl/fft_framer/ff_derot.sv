@@ -1,7 +1,7 @@
 // fft_framer derotator: rotates each framed sample by its phase with the
 // quarter-wave table and four real products, rounded to three fraction bits;
-// a fixed four-clock pipeline (specification, fft_framer, "Bit-true
-// arithmetic", rotator, and "Schedule", derotator).
+// a fixed four-clock pipeline, flushed by an abandon (specification,
+// fft_framer, "Bit-true arithmetic", rotator, and "Schedule", derotator).
 
 module ff_derot
   import ff_pkg::*;
@@ -16,6 +16,7 @@ module ff_derot
     input  logic rst_n,
     // verilator lint_on SYNCASYNCNET
     input  ROT_T rot_i,
+    input  logic abandon_i,
     output LD_T  ld_o,
     output logic last_o
 );
@@ -64,9 +65,16 @@ module ff_derot
       last_q  <= '0;
       meta_q  <= '0;
     end else begin
-      valid_q <= {valid_q[DEROT_LAT-2:0], rot_i.valid};
-      first_q <= {first_q[DEROT_LAT-2:0], rot_i.valid && rot_i.first};
-      last_q <= {last_q[DEROT_LAT-2:0], rot_i.valid && rot_i.last};
+      if (abandon_i) begin
+        // Nothing of an abandoned load leaves after the abandon clock.
+        valid_q <= '0;
+        first_q <= '0;
+        last_q  <= '0;
+      end else begin
+        valid_q <= {valid_q[DEROT_LAT-2:0], rot_i.valid};
+        first_q <= {first_q[DEROT_LAT-2:0], rot_i.valid && rot_i.first};
+        last_q  <= {last_q[DEROT_LAT-2:0], rot_i.valid && rot_i.last};
+      end
       meta_q[0] <= rot_i.meta;
       for (int stage = 1; stage < int'(DEROT_LAT); stage++) begin
         meta_q[stage] <= meta_q[stage-1];
@@ -110,12 +118,26 @@ module ff_derot
 `ifndef SYNTHESIS
   localparam logic signed [SUM_W-1:0] Y_MAX = SUM_W'(STORE_MAX - 1);
 
+  // Abandons in the last DEROT_LAT clocks: they flush values in flight.
+  logic [DEROT_LAT-1:0] chk_abandon_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_abandon_q <= '0;
+    end else begin
+      chk_abandon_q <= {chk_abandon_q[DEROT_LAT-2:0], abandon_i};
+    end
+  end
+
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rot_i.valid |-> ##DEROT_LAT ld_o.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rot_i.valid |-> ##DEROT_LAT
+      (ld_o.valid || (chk_abandon_q != '0)));
   a_no_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) ld_o.valid |-> $past(
       rot_i.valid, DEROT_LAT
   ));
+  a_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_i |=> valid_q == '0);
   a_output_bound :
   assert property (@(posedge clk) disable iff (!rst_n) valid_q[DEROT_LAT-2] |->
       shifted_i <= Y_MAX && shifted_i >= -Y_MAX && shifted_q <= Y_MAX && shifted_q >= -Y_MAX);
@@ -124,6 +146,8 @@ module ff_derot
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      chk_count_q <= '0;
+    end else if (abandon_i) begin
       chk_count_q <= '0;
     end else if (ld_o.valid) begin
       chk_count_q <= ld_o.last ? '0 : chk_count_q + 1'b1;

@@ -1,8 +1,8 @@
 // Transform engine: memory-based in-place 512-point radix-2 DIF FFT with block
 // floating point on two window buffers of two single-port banks each, one
 // butterfly every two clocks on two real multipliers, bit-reversed unload in
-// natural order; instances only (specification, fft_framer, "Units and ports",
-// the transform engine).
+// natural order; an abandon empties every buffer not unloading; instances only
+// (specification, fft_framer, "Units and ports", the transform engine).
 
 module ff_fft
   import ff_pkg::*;
@@ -13,16 +13,18 @@ module ff_fft
     parameter type     BANK_REQ_T = ff_bank_req_t,
     parameter type     BANK_RSP_T = ff_bank_rsp_t
 ) (
-    input  logic  clk,
+    input logic clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n is also read by the assertions' disable iff, which is not logic.
-    input  logic  rst_n,
+    input logic rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  LD_T   ld_i,
-    output logic  ld_ready_o,
+    input LD_T ld_i,
+    input logic abandon_i,
+    output logic ld_ready_o,
     output FOUT_T fout_o,
-    input  logic  fout_ready_i,
-    output logic  idle_o
+    input logic fout_ready_i,
+    output logic idle_o,
+    output logic [1:0] abandon_bufs_o
 );
 
   localparam int unsigned NUM_BANKS = 4;  // two buffers of two banks
@@ -47,24 +49,26 @@ module ff_fft
       .BANK_REQ_T(BANK_REQ_T),
       .BANK_RSP_T(BANK_RSP_T)
   ) u_ctrl (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ld_i         (ld_i),
-      .ld_ready_o   (ld_ready_o),
-      .fout_o       (fout_o),
-      .fout_ready_i (fout_ready_i),
-      .idle_o       (idle_o),
-      .bank_req_o   (bank_req),
-      .bank_rsp_i   (bank_rsp),
-      .bf_start_o   (bf_start),
-      .bf_swap_o    (bf_swap),
-      .bf_buf_o     (bf_buf),
-      .bf_shift_o   (bf_shift),
-      .bf_idx_o     (bf_idx),
-      .bf_wr_valid_i(bf_wr_valid),
-      .bf_sum_i     (bf_sum),
-      .bf_diff_i    (bf_diff),
-      .bf_cls_i     (bf_cls)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ld_i          (ld_i),
+      .abandon_i     (abandon_i),
+      .ld_ready_o    (ld_ready_o),
+      .fout_o        (fout_o),
+      .fout_ready_i  (fout_ready_i),
+      .idle_o        (idle_o),
+      .abandon_bufs_o(abandon_bufs_o),
+      .bank_req_o    (bank_req),
+      .bank_rsp_i    (bank_rsp),
+      .bf_start_o    (bf_start),
+      .bf_swap_o     (bf_swap),
+      .bf_buf_o      (bf_buf),
+      .bf_shift_o    (bf_shift),
+      .bf_idx_o      (bf_idx),
+      .bf_wr_valid_i (bf_wr_valid),
+      .bf_sum_i      (bf_sum),
+      .bf_diff_i     (bf_diff),
+      .bf_cls_i      (bf_cls)
   );
 
   ff_fft_twiddle u_twiddle (

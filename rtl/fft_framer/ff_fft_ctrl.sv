@@ -1,8 +1,9 @@
 // Transform engine control: ownership of the two window buffers, the load in
 // natural order, the stage and butterfly sequence with its bank requests, the
-// block floating point decision and exponent, and the bit-reversed unload onto
-// the output stream (specification, fft_framer, "Units and ports", the
-// transform engine, "Schedule" and "Bit-true arithmetic").
+// block floating point decision and exponent, the bit-reversed unload onto
+// the output stream, and the abandon of every buffer not unloading
+// (specification, fft_framer, "Units and ports", the transform engine,
+// "Schedule" and "Bit-true arithmetic").
 
 module ff_fft_ctrl
   import ff_pkg::*;
@@ -19,20 +20,22 @@ module ff_fft_ctrl
     input  logic                       rst_n,
     // verilator lint_on SYNCASYNCNET
     input  LD_T                        ld_i,
+    input  logic                       abandon_i,
     output logic                       ld_ready_o,
     output FOUT_T                      fout_o,
     input  logic                       fout_ready_i,
     output logic                       idle_o,
-    output BANK_REQ_T [           3:0] bank_req_o,     // 2 * buffer + bank
+    output logic      [           1:0] abandon_bufs_o,  // buffers emptied by this abandon
+    output BANK_REQ_T [           3:0] bank_req_o,      // 2 * buffer + bank
     // verilator lint_off UNUSEDSIGNAL
     // The valid bits of the bank answers are not needed: the schedule is fixed.
     input  BANK_RSP_T [           3:0] bank_rsp_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                       bf_start_o,     // butterfly reads now (c0)
-    output logic                       bf_swap_o,      // its operand a is in bank 1
-    output logic                       bf_buf_o,       // buffer of the transform
-    output logic      [           1:0] bf_shift_o,     // shift of the current stage
-    output logic      [   BANK_AW-1:0] bf_idx_o,       // twiddle index e (c0)
+    output logic                       bf_start_o,      // butterfly reads now (c0)
+    output logic                       bf_swap_o,       // its operand a is in bank 1
+    output logic                       bf_buf_o,        // buffer of the transform
+    output logic      [           1:0] bf_shift_o,      // shift of the current stage
+    output logic      [   BANK_AW-1:0] bf_idx_o,        // twiddle index e (c0)
     input  logic                       bf_wr_valid_i,
     input  logic      [BUF_WORD_W-1:0] bf_sum_i,
     input  logic      [BUF_WORD_W-1:0] bf_diff_i,
@@ -123,6 +126,9 @@ module ff_fft_ctrl
 
   // ---- next state
   buf_state_e [  NUM_BUFS-1:0]                 buf_state_d;
+  logic                                        ld_sel_d;
+  logic                                        ab_sel;  // buffer after the one unloading
+  logic       [           1:0]                 ab_bufs;
   BANK_REQ_T  [ NUM_BANKS-1:0]                 bank_req_d;
   logic       [ NUM_BANKS-1:0][           2:0] bank_src;  // load, transform, unload
 
@@ -180,8 +186,9 @@ module ff_fft_ctrl
   // The counters name the clock whose bank request is formed now: tick k of
   // stage s is clock T_s + k - 1, so the request flops carry the schedule of
   // the specification. A transform starts in the clock it is found ready.
-  assign xf_start = !xf_active_q && (buf_state_q[xf_sel_q] == BUF_FULL);
-  assign xf_run = xf_active_q || xf_start;
+  // An abandon stops the transform: no bank access of it is formed in that clock.
+  assign xf_start = !abandon_i && !xf_active_q && (buf_state_q[xf_sel_q] == BUF_FULL);
+  assign xf_run = !abandon_i && (xf_active_q || xf_start);
   assign xf_stage = xf_active_q ? xf_stage_q : '0;
   assign xf_tick = xf_active_q ? xf_tick_q : '0;
   assign xf_rd = xf_run && !xf_tick[0] && (xf_tick <= TICK_RD_LAST);
@@ -211,6 +218,12 @@ module ff_fft_ctrl
       xf_shift_q  <= '0;
       xf_cls_q    <= '0;
       xf_exp_q    <= '0;
+      bf_start_q  <= 1'b0;
+    end else if (abandon_i) begin
+      xf_sel_q    <= ab_sel;
+      xf_active_q <= 1'b0;
+      xf_stage_q  <= '0;
+      xf_tick_q   <= '0;
       bf_start_q  <= 1'b0;
     end else begin
       bf_start_q <= xf_rd;
@@ -255,8 +268,10 @@ module ff_fft_ctrl
   // ================================================================ load
   // Value n goes to address n in natural order, I and Q swapped for the
   // inverse; its bank write is in the next clock.
-  assign ld_take = ld_i.valid && (ld_i.first ? (buf_state_q[ld_sel_q] == BUF_EMPTY) :
-                                  (buf_state_q[ld_sel_q] == BUF_LOAD));
+  // In the abandon clock the value on ld_i belongs to the abandoned load.
+  assign ld_take = ld_i.valid && !abandon_i &&
+                   (ld_i.first ? (buf_state_q[ld_sel_q] == BUF_EMPTY) :
+                                 (buf_state_q[ld_sel_q] == BUF_LOAD));
   assign ld_inv = ld_i.first ? ld_i.meta.inverse : ld_inv_q;
   assign ld_n = ld_i.first ? '0 : ld_cnt_q;
   assign ld_word.i = ld_inv ? ld_i.q : ld_i.i;
@@ -271,12 +286,12 @@ module ff_fft_ctrl
       ld_cnt_q <= '0;
       ld_cls_q <= '0;
       ld_inv_q <= 1'b0;
-    end else if (ld_take) begin
-      ld_cnt_q <= ld_n + BIN_ONE;
-      ld_cls_q <= ld_cls;
-      ld_inv_q <= ld_inv;
-      if (ld_i.last) begin
-        ld_sel_q <= !ld_sel_q;
+    end else begin
+      ld_sel_q <= ld_sel_d;
+      if (ld_take) begin
+        ld_cnt_q <= ld_n + BIN_ONE;
+        ld_cls_q <= ld_cls;
+        ld_inv_q <= ld_inv;
       end
     end
   end
@@ -284,7 +299,9 @@ module ff_fft_ctrl
   // ================================================================ unload
   // Bin k is read at x = bitrev9(k). The read is formed only if the FIFO has
   // room for it and for the reads still in flight.
-  assign ul_go = (buf_state_q[ul_sel_q] == BUF_DONE) || (buf_state_q[ul_sel_q] == BUF_UNLOAD);
+  // A window that has not begun to unload is abandoned; one unloading goes on.
+  assign ul_go = ((buf_state_q[ul_sel_q] == BUF_DONE) && !abandon_i) ||
+                 (buf_state_q[ul_sel_q] == BUF_UNLOAD);
   assign ul_x = ff_bitrev(ul_cnt_q[BIN_W-1:0]);
   assign ul_bank = ff_bank(ul_x);
   assign ul_inflight = FIFO_CW'(ul_pipe_q[0]) + FIFO_CW'(ul_pipe_q[1]) + FIFO_CW'(ul_pipe_q[2]);
@@ -349,6 +366,22 @@ module ff_fft_ctrl
   end
 
   // ================================================================ buffers
+  // After an abandon the next load and transform use the buffer after the
+  // one unloading, or the unload pointer's buffer when none is unloading.
+  assign ab_sel   = (buf_state_q[ul_sel_q] == BUF_UNLOAD) ? !ul_sel_q : ul_sel_q;
+  assign ld_sel_d = abandon_i ? ab_sel : ((ld_take && ld_i.last) ? !ld_sel_q : ld_sel_q);
+
+  always_comb begin
+    ab_bufs = '0;
+    for (int buf_idx = 0; buf_idx < int'(NUM_BUFS); buf_idx++) begin
+      if (buf_state_q[buf_idx] inside {BUF_FULL, BUF_XFORM, BUF_DONE}) begin
+        ab_bufs = ab_bufs + 2'd1;
+      end
+    end
+  end
+
+  assign abandon_bufs_o = abandon_i ? ab_bufs : '0;
+
   always_comb begin
     buf_state_d = buf_state_q;
     if (ld_take && ld_i.first) begin
@@ -368,6 +401,14 @@ module ff_fft_ctrl
     end
     if (pop_last) begin
       buf_state_d[ul_sel_q] = BUF_EMPTY;
+    end
+    // Abandon: every buffer that has not begun to unload is emptied at once.
+    if (abandon_i) begin
+      for (int buf_idx = 0; buf_idx < int'(NUM_BUFS); buf_idx++) begin
+        if (buf_state_q[buf_idx] != BUF_UNLOAD) begin
+          buf_state_d[buf_idx] = BUF_EMPTY;
+        end
+      end
     end
   end
 
@@ -392,7 +433,7 @@ module ff_fft_ctrl
       if (xf_last) begin
         buf_exp_q[xf_sel_q] <= xf_exp_q;
       end
-      ld_ready_q <= buf_state_d[(ld_take&&ld_i.last)?!ld_sel_q : ld_sel_q] == BUF_EMPTY;
+      ld_ready_q <= buf_state_d[ld_sel_d] == BUF_EMPTY;
       idle_q     <= (buf_state_d[0] == BUF_EMPTY) && (buf_state_d[1] == BUF_EMPTY);
     end
   end
@@ -448,6 +489,15 @@ module ff_fft_ctrl
   // ---- assertions
 `ifndef SYNTHESIS
   logic [TICK_W+STAGE_W:0] chk_xf_clks_q;  // clocks since the transform started
+  logic [   BFLY_WR-1:0] chk_abandon_q;  // abandons in the last BFLY_WR clocks
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_abandon_q <= '0;
+    end else begin
+      chk_abandon_q <= {chk_abandon_q[BFLY_WR-2:0], abandon_i};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -482,8 +532,13 @@ module ff_fft_ctrl
   assert property (@(posedge clk) disable iff (!rst_n) xf_wr |-> xf_tick[0]);
   a_write_after_read :
   assert property (@(posedge clk) disable iff (!rst_n) xf_wr |-> $past(xf_rd, BFLY_WR));
+  // Butterflies in flight when an abandon stops the transform finish in the
+  // datapath; their results are not written.
   a_write_has_results :
-  assert property (@(posedge clk) disable iff (!rst_n) xf_wr == bf_wr_valid_i);
+  assert property (@(posedge clk) disable iff (!rst_n) xf_wr |-> bf_wr_valid_i);
+  a_results_are_written :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_wr_valid_i |->
+      xf_wr || abandon_i || (chk_abandon_q != '0));
   a_transform_length :
   assert property (@(posedge clk) disable iff (!rst_n) xf_last |->
       32'(chk_xf_clks_q) == XFORM_CLKS - 1);
@@ -494,9 +549,10 @@ module ff_fft_ctrl
   // Load handshake: values only from first to last, first only while ready,
   // 512 values, ready falls after first.
   a_load_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_i.valid |-> ld_take);
+  assert property (@(posedge clk) disable iff (!rst_n) ld_i.valid && !abandon_i |-> ld_take);
   a_first_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_i.valid && ld_i.first |-> ld_ready_q);
+  assert property (@(posedge clk) disable iff (!rst_n) ld_i.valid && ld_i.first && !abandon_i |->
+      ld_ready_q);
   a_ready_falls_after_first :
   assert property (@(posedge clk) disable iff (!rst_n) ld_take && ld_i.first |=> !ld_ready_q);
   a_last_is_512th :
@@ -516,6 +572,30 @@ module ff_fft_ctrl
       buf_state_q[ul_sel_q] == BUF_UNLOAD);
   a_idle_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({idle_q, ld_ready_q}));
+  // No partial window: a buffer in UNLOAD stays there until its bin 511 is
+  // taken, abandon or not.
+  for (genvar buf_idx = 0; buf_idx < int'(NUM_BUFS); buf_idx++) begin : g_buf_chk
+    a_unload_whole :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buf_state_q[buf_idx] == BUF_UNLOAD && !(pop_last && ul_sel_q == 1'(unsigned'(buf_idx))) |=>
+        buf_state_q[buf_idx] == BUF_UNLOAD);
+    // The abandon rule: every buffer not unloading is empty after the abandon.
+    a_abandon_empties :
+    assert property (@(posedge clk) disable iff (!rst_n) abandon_i |=>
+        buf_state_q[buf_idx] inside {BUF_EMPTY, BUF_UNLOAD});
+  end
+  a_abandon_stops_transform :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_i |=> !xf_active_q && ld_ready_q);
+  a_abandon_no_new_work :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_i |->
+      !ld_take && !xf_run && !(ul_rd && buf_state_q[ul_sel_q] == BUF_DONE));
+  a_abandon_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(abandon_bufs_o) <= ABANDON_MAX);
+  a_one_unloading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(buf_state_q[0] == BUF_UNLOAD && buf_state_q[1] == BUF_UNLOAD));
+  a_unload_at_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_state_q[!ul_sel_q] != BUF_UNLOAD);
 `endif
 
 endmodule

@@ -1,7 +1,8 @@
 // fft_framer framing state machine: on the symbol-start pulse, the list of
 // windows (references over element C, then payload symbols), their start
-// indices and start phases, the readiness and drop decisions and the restart
-// (specification, fft_framer, "Framing" and "Bit-true arithmetic").
+// indices and start phases, the readiness and drop decisions, the restart and
+// the abandon command (specification, fft_framer, "Framing" and "Bit-true
+// arithmetic").
 
 module ff_framer
   import ff_pkg::*;
@@ -35,6 +36,8 @@ module ff_framer
     output logic                    restart_o,
     output logic                    drop_o,
     output logic                    nocfo_o,
+    output logic                    abandon_o,
+    output logic                    abandon_load_o,
     output logic                    busy_o
 );
 
@@ -86,6 +89,8 @@ module ff_framer
   logic                     restart_q;
   logic                     drop_q;
   logic                     nocfo_q;
+  logic                     abandon_q;
+  logic                     abandon_load_q;
 
   logic                     pulse;
   logic         [ PH_W-1:0] cfo_ext;
@@ -109,8 +114,10 @@ module ff_framer
   logic         [IDX_W-1:0] adv_index;
   logic                     last_payload;
 
+  // $fatal, not $error: a simulator that only warns on $error must still
+  // stop, since cp_len + b above CP_LEN_MAX would lose reference windows.
   if (!ff_cfg_legal(CFG)) begin : g_cfg_check
-    $error("ff_framer: configuration outside its legal ranges");
+    $fatal(1, "ff_framer: configuration outside its legal ranges (cp_len + b <= %0d)", CP_LEN_MAX);
   end
 
   assign pulse = sym_start_i && enable_i;
@@ -212,52 +219,47 @@ module ff_framer
         nw_start_q <= adv_start;
         nw_phase_q <= adv_phase;
       end
-      // A pulse restarts the list; a load in progress still completes.
-      unique case (state_q)
-        FR_IDLE: begin
-          if (pulse) begin
-            state_q   <= FR_WAIT;
-            seq_end_q <= 1'b0;
+      // A pulse restarts the list in every state; a load in progress is
+      // abandoned with the rest of the earlier pulse's windows.
+      if (pulse) begin
+        state_q   <= FR_WAIT;
+        seq_end_q <= 1'b0;
+      end else begin
+        unique case (state_q)
+          FR_IDLE: begin
+            // Only a pulse leaves IDLE (above).
           end
-        end
-        FR_WAIT: begin
-          if (pulse) begin
-            seq_end_q <= 1'b0;
-          end else if (start) begin
-            state_q   <= FR_LOAD;
-            seq_end_q <= !has_next;
-          end else if (drop && !has_next) begin
-            state_q <= FR_IDLE;
+          FR_WAIT: begin
+            if (start) begin
+              state_q   <= FR_LOAD;
+              seq_end_q <= !has_next;
+            end else if (drop && !has_next) begin
+              state_q <= FR_IDLE;
+            end
           end
-        end
-        FR_LOAD: begin
-          if (pulse) begin
-            seq_end_q <= 1'b0;
+          FR_LOAD: begin
+            if (ld_last_i) begin
+              state_q <= FR_SETTLE;
+            end
           end
-          if (ld_last_i) begin
-            state_q <= FR_SETTLE;
-          end
-        end
-        FR_SETTLE: begin
-          // One clock for ld_ready_i to see the finished load.
-          if (pulse) begin
-            seq_end_q <= 1'b0;
-            state_q   <= FR_WAIT;
-          end else begin
+          FR_SETTLE: begin
+            // One clock for ld_ready_i to see the finished load.
             state_q <= seq_end_q ? FR_IDLE : FR_WAIT;
           end
-        end
-      endcase
+        endcase
+      end
     end
   end
 
   // Window command and events, registered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_q     <= '0;
-      restart_q <= 1'b0;
-      drop_q    <= 1'b0;
-      nocfo_q   <= 1'b0;
+      win_q          <= '0;
+      restart_q      <= 1'b0;
+      drop_q         <= 1'b0;
+      nocfo_q        <= 1'b0;
+      abandon_q      <= 1'b0;
+      abandon_load_q <= 1'b0;
     end else begin
       win_q.valid        <= start;
       win_q.start        <= nw_start_q;
@@ -269,14 +271,20 @@ module ff_framer
       restart_q          <= pulse && (state_q != FR_IDLE);
       drop_q             <= drop;
       nocfo_q            <= pulse && !cfo_valid_i;
+      // The abandon clock is the clock after the pulse; a load whose last
+      // value was taken in the pulse clock is in a buffer, counted there.
+      abandon_q          <= pulse;
+      abandon_load_q     <= pulse && (state_q == FR_LOAD) && !ld_last_i;
     end
   end
 
-  assign win_o     = win_q;
-  assign restart_o = restart_q;
-  assign drop_o    = drop_q;
-  assign nocfo_o   = nocfo_q;
-  assign busy_o    = (state_q != FR_IDLE);
+  assign win_o          = win_q;
+  assign restart_o      = restart_q;
+  assign drop_o         = drop_q;
+  assign nocfo_o        = nocfo_q;
+  assign abandon_o      = abandon_q;
+  assign abandon_load_o = abandon_load_q;
+  assign busy_o         = (state_q != FR_IDLE);
 
   // ---- assertions
 `ifndef SYNTHESIS
@@ -312,8 +320,24 @@ module ff_framer
   assert property (@(posedge clk) disable iff (!rst_n) win_o.valid |-> state_q == FR_LOAD);
   a_no_start_and_drop :
   assert property (@(posedge clk) disable iff (!rst_n) !(start && drop));
+  // The last value of an abandoned load may still be on ld_o in the abandon
+  // clock, where it is not taken.
   a_last_only_in_load :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_last_i |-> state_q == FR_LOAD);
+  assert property (@(posedge clk) disable iff (!rst_n) ld_last_i |->
+      state_q == FR_LOAD || abandon_q);
+  // The abandon rule: every pulse moves to WAIT and commands the abandon in the
+  // next clock; the load counted is one that had not ended in the pulse clock.
+  a_pulse_to_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) pulse |=>
+      state_q == FR_WAIT && init_q && abandon_q);
+  a_abandon_only_after_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_q |-> $past(pulse));
+  a_abandon_load_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) pulse |=> abandon_load_q == $past(
+      state_q == FR_LOAD && !ld_last_i
+  ));
+  a_no_command_after_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_q |-> !win_o.valid);
   a_window_geometry :
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q != FR_IDLE) && !init_q |-> nw_start_q == chk_start);

@@ -1,7 +1,8 @@
 // fft_framer loader: owns the ring port; writes every accepted sample in its
 // cycle 1, reads the commanded window word by word in the other clocks, unpacks
-// two samples a word and sends them in order, each with its derotation phase
-// (specification, fft_framer, "Schedule", ring port).
+// two samples a word and sends them in order, each with its derotation phase;
+// an abandon stops the window (specification, fft_framer, "Schedule", ring
+// port, and "Units and ports").
 
 module ff_loader
   import ff_pkg::*;
@@ -20,6 +21,7 @@ module ff_loader
     // verilator lint_on SYNCASYNCNET
     input  SMP_T                  smp_i,
     input  WIN_T                  win_i,
+    input  logic                  abandon_i,
     output RING_REQ_T             ring_req_o,
     input  RING_RSP_T             ring_rsp_i,
     output ROT_T                  rot_o,
@@ -54,6 +56,7 @@ module ff_loader
   RING_REQ_T                                    req_q;
   rd_tag_t                                      req_tag_q;
   rd_tag_t                                      rsp_tag_q;
+  logic                                         rsp_live_q;  // the answer now belongs to the window
   logic                                         active_q;
   logic        [     IDX_W-1:0]                 rd_idx_q;
   logic        [    LEFT_W-1:0]                 rd_left_q;
@@ -93,11 +96,12 @@ module ff_loader
   // ---- FIFO push from the ring answer, pop toward the derotator
   assign lane0 = ring_rsp_i.rdata[SMP_WORD_W-1:0];
   assign lane1 = ring_rsp_i.rdata[2*SMP_WORD_W-1:SMP_WORD_W];
-  assign push_valid = ring_rsp_i.valid;
+  // The answer to a read that was on the port in the abandon clock is dropped.
+  assign push_valid = ring_rsp_i.valid && rsp_live_q;
   assign push_n = rsp_tag_q.two ? CNT_TWO : CNT_ONE;
   assign push_first = rsp_tag_q.first_lane ? lane1 : lane0;
   assign push_second = lane1;
-  assign pop = active_q && (fifo_cnt_q != '0);
+  assign pop = active_q && (fifo_cnt_q != '0) && !abandon_i;
   assign head = fifo_q[fifo_rd_q];
   assign fifo_cnt_next = fifo_cnt_q + (push_valid ? push_n : '0) - (pop ? CNT_ONE : '0);
   assign first_pop = pop && (emit_left_q == WIN_LEN);
@@ -109,14 +113,15 @@ module ff_loader
   assign new_tag.two = !rd_idx_q[0] && (rd_left_q != LEFT_ONE);
   assign new_n = new_tag.two ? CNT_TWO : CNT_ONE;
   // The sample write always wins the port.
-  assign form_read = active_q && !smp_i.valid && !req_is_read && (rd_left_q != '0) &&
-                     (fifo_cnt_next + new_n <= FIFO_FULL);
+  assign form_read = active_q && !abandon_i && !smp_i.valid && !req_is_read &&
+                     (rd_left_q != '0) && (fifo_cnt_next + new_n <= FIFO_FULL);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_q         <= '0;
       req_tag_q     <= '0;
       rsp_tag_q     <= '0;
+      rsp_live_q    <= 1'b0;
       wr_pend_idx_q <= '0;
       wr_idx_q      <= '0;
       fill_q        <= '0;
@@ -139,6 +144,7 @@ module ff_loader
       if (req_is_read) begin
         rsp_tag_q <= req_tag_q;
       end
+      rsp_live_q <= req_is_read && !abandon_i;
       // The write completes at the end of its clock.
       if (req_is_write) begin
         wr_idx_q <= wr_pend_idx_q;
@@ -162,6 +168,13 @@ module ff_loader
       ph_q        <= '0;
       cfo_q       <= '0;
       meta_q      <= '0;
+    end else if (abandon_i) begin
+      // The window is abandoned: nothing of it is read or sent any more.
+      active_q   <= 1'b0;
+      rd_left_q  <= '0;
+      fifo_rd_q  <= '0;
+      fifo_wr_q  <= '0;
+      fifo_cnt_q <= '0;
     end else begin
       if (win_i.valid) begin
         active_q    <= 1'b1;
@@ -257,6 +270,18 @@ module ff_loader
       chk_reads_q <= (LEFT_W + 1)'(CFG.fft_len / 2 + 1));
   a_first_last_once :
   assert property (@(posedge clk) disable iff (!rst_n) rot_o.valid && rot_o.first |-> !rot_o.last);
+  // The abandon rule: no window command in the abandon clock; from the next
+  // clock the loader is idle, its FIFO empty, nothing sent and no read on the
+  // port, and the answer of the last read is not pushed.
+  a_no_win_on_abandon :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_i |-> !win_i.valid);
+  a_abandon_stops :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_i |=>
+      !active_q && fifo_cnt_q == '0 && !rot_o.valid && !req_is_read);
+  a_abandoned_answer_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_i && req_is_read |=> !push_valid);
+  a_answer_only_when_active :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> active_q);
 `endif
 
 endmodule

@@ -1,7 +1,7 @@
 // fft_framer output stage: a two-entry skid buffer between the engine's unload
 // stream and the ports (every output from a flop, ready registered toward the
-// engine), the sticky error flags and their saturating counts (specification,
-// fft_framer, "Interface" and "Framing", error cases).
+// engine), the sticky error flags and their saturating counts, the abandoned
+// windows among them (specification, fft_framer, "Interface" and "Framing").
 
 module ff_out
   import ff_pkg::*;
@@ -30,14 +30,18 @@ module ff_out
     input  logic                     restart_i,
     input  logic                     drop_i,
     input  logic                     nocfo_i,
+    input  logic                     abandon_load_i,
+    input  logic        [       1:0] abandon_bufs_i,
     input  logic                     clr_i,
     output logic                     overrun_o,
     output logic                     restart_o,
     output logic                     drop_o,
     output logic                     nocfo_o,
+    output logic                     abandon_o,
     output logic        [ CNT_W-1:0] overrun_cnt_o,
     output logic        [ CNT_W-1:0] restart_cnt_o,
     output logic        [ CNT_W-1:0] drop_cnt_o,
+    output logic        [ CNT_W-1:0] abandon_cnt_o,
     input  logic                     framer_busy_i,
     input  logic                     engine_idle_i,
     output logic                     busy_o
@@ -58,6 +62,9 @@ module ff_out
   logic  [CNT_W-1:0] overrun_cnt_q;
   logic  [CNT_W-1:0] restart_cnt_q;
   logic  [CNT_W-1:0] drop_cnt_q;
+  logic              abandon_q;
+  logic  [CNT_W-1:0] abandon_cnt_q;
+  logic  [      1:0] abandon_n;  // windows abandoned in this clock, 0 .. ABANDON_MAX
   logic              busy_q;
 
   // The engine sees a registered ready: high while the skid entry is free.
@@ -102,6 +109,16 @@ module ff_out
     return base;
   endfunction
 
+  // A count that grows by n, saturating: the abandon event counts its windows.
+  function automatic logic [CNT_W-1:0] count_add(logic [CNT_W-1:0] count, logic clear,
+                                                 logic [1:0] amount);
+    logic [CNT_W:0] sum;
+    sum = (clear ? '0 : {1'b0, count}) + (CNT_W + 1)'(amount);
+    return sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
+  endfunction
+
+  assign abandon_n = 2'(abandon_load_i) + abandon_bufs_i;
+
   // Flags and counts: an event in the clock of clr_i is kept.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,6 +129,8 @@ module ff_out
       overrun_cnt_q <= '0;
       restart_cnt_q <= '0;
       drop_cnt_q    <= '0;
+      abandon_q     <= 1'b0;
+      abandon_cnt_q <= '0;
     end else begin
       overrun_q     <= (overrun_q && !clr_i) || early_i;
       restart_q     <= (restart_q && !clr_i) || restart_i;
@@ -120,6 +139,8 @@ module ff_out
       overrun_cnt_q <= count_up(overrun_cnt_q, clr_i, early_i);
       restart_cnt_q <= count_up(restart_cnt_q, clr_i, restart_i);
       drop_cnt_q    <= count_up(drop_cnt_q, clr_i, drop_i);
+      abandon_q     <= (abandon_q && !clr_i) || (abandon_n != '0);
+      abandon_cnt_q <= count_add(abandon_cnt_q, clr_i, abandon_n);
     end
   end
 
@@ -145,9 +166,11 @@ module ff_out
   assign restart_o     = restart_q;
   assign drop_o        = drop_q;
   assign nocfo_o       = nocfo_q;
+  assign abandon_o     = abandon_q;
   assign overrun_cnt_o = overrun_cnt_q;
   assign restart_cnt_o = restart_cnt_q;
   assign drop_cnt_o    = drop_cnt_q;
+  assign abandon_cnt_o = abandon_cnt_q;
 
   // ---- assertions
 `ifndef SYNTHESIS
@@ -183,6 +206,19 @@ module ff_out
   a_counts_saturate :
   assert property (@(posedge clk) disable iff (!rst_n) overrun_cnt_q == CNT_MAX && !clr_i |=>
       overrun_cnt_q == CNT_MAX);
+  // The abandon rule: at most two windows a pulse, each counted once.
+  a_abandon_at_most_two :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(abandon_n) <= ABANDON_MAX);
+  a_abandon_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) !clr_i && 32'(abandon_cnt_q) + 32'(abandon_n)
+      <= 32'(CNT_MAX) |=> abandon_cnt_q == $past(
+      abandon_cnt_q + CNT_W'(abandon_n)
+  ));
+  a_abandon_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_cnt_q == CNT_MAX && !clr_i |=>
+      abandon_cnt_q == CNT_MAX);
+  a_abandon_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_n != '0 |=> abandon_o);
 `endif
 
 endmodule

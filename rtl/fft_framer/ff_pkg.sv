@@ -60,24 +60,30 @@ package ff_pkg;
   localparam int unsigned REF_WINDOWS_MAX = 2;
   localparam int unsigned WIN_READY_D = 511;  // D at which a window's last sample is in
 
-  // Legal ranges of the configuration fields (specification, "Configuration").
-  localparam int unsigned CLKS_PER_SAMPLE_MIN = 16;
-  localparam int unsigned CLKS_PER_SAMPLE_MAX = 255;
-  localparam int unsigned CP_LEN_MAX = 496;
-  localparam int unsigned CP_BACKOFF_MAX = 16;
-  localparam int unsigned DROP_MARGIN = 16;
-
-  function automatic bit ff_cfg_legal(ff_cfg_t cfg);
-    return (cfg.clks_per_sample >= CLKS_PER_SAMPLE_MIN) &&
-        (cfg.clks_per_sample <= CLKS_PER_SAMPLE_MAX) && (cfg.cp_len <= CP_LEN_MAX) &&
-        (cfg.fft_len == FFT_N) && (cfg.ring_depth == (1 << RING_AW)) &&
-        (cfg.drop_margin == DROP_MARGIN) && (cfg.cp_backoff <= CP_BACKOFF_MAX);
-  endfunction
-
   // Effective back-off b = min(cp_backoff, cp_len): at cp_len = 0 there is no
   // cyclic prefix to back into.
   function automatic int ff_backoff(int unsigned cp_backoff, int unsigned cp_len);
     return (cp_backoff < cp_len) ? int'(cp_backoff) : int'(cp_len);
+  endfunction
+
+  // Legal ranges of the configuration fields (specification, "Configuration").
+  localparam int unsigned CLKS_PER_SAMPLE_MIN = 16;
+  localparam int unsigned CLKS_PER_SAMPLE_MAX = 255;
+  localparam int unsigned CP_BACKOFF_MAX = 16;
+  localparam int unsigned DROP_MARGIN = 16;
+  // A pulse abandons the earlier pulse's windows, so its reference 0 is decided
+  // two clocks after it in every state, with D = 1536 + cp_len + b + (0 or 1);
+  // it must not pass the deadline ring_depth - drop_margin.
+  localparam int unsigned CP_LEN_MAX = (1 << RING_AW) - DROP_MARGIN - 3 * FFT_N - 1;
+  // One window in the loader and one in the other buffer at most.
+  localparam int unsigned ABANDON_MAX = 2;
+
+  function automatic bit ff_cfg_legal(ff_cfg_t cfg);
+    return (cfg.clks_per_sample >= CLKS_PER_SAMPLE_MIN) &&
+        (cfg.clks_per_sample <= CLKS_PER_SAMPLE_MAX) &&
+        (cfg.cp_len + $unsigned(ff_backoff(cfg.cp_backoff, cfg.cp_len)) <= CP_LEN_MAX) &&
+        (cfg.fft_len == FFT_N) && (cfg.ring_depth == (1 << RING_AW)) &&
+        (cfg.drop_margin == DROP_MARGIN) && (cfg.cp_backoff <= CP_BACKOFF_MAX);
   endfunction
 
   // Window start offsets against s0, back-off included (specification,

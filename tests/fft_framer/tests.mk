@@ -68,10 +68,10 @@ SIM_TESTS += ff_unit_ring
 ff_unit_ring_BENCH := ff_unit_ring
 TESTS += ff_unit_ring
 
-# The framer with its loader, ring and derotator, at the default cp_len, at 0 and at
-# the largest legal value (one build each).
+# The framer with its loader, ring and derotator, at the default cp_len and at 0 (one
+# build each).
 FF_FRAMER_SRC := $(FF_TB_PKG) tests/fft_framer/unit/tb_ff_framer.sv
-BENCHES += ff_unit_framer ff_unit_framer_cp0 ff_unit_framer_cp496
+BENCHES += ff_unit_framer ff_unit_framer_cp0
 ff_unit_framer_BLOCK := fft_framer
 ff_unit_framer_TOP := tb_ff_framer
 ff_unit_framer_SRC := $(FF_FRAMER_SRC)
@@ -79,35 +79,64 @@ ff_unit_framer_cp0_BLOCK := fft_framer
 ff_unit_framer_cp0_TOP := tb_ff_framer
 ff_unit_framer_cp0_SRC := $(FF_FRAMER_SRC)
 ff_unit_framer_cp0_FLAGS := -GCP_LEN=0
-ff_unit_framer_cp496_BLOCK := fft_framer
-ff_unit_framer_cp496_TOP := tb_ff_framer
-ff_unit_framer_cp496_SRC := $(FF_FRAMER_SRC)
-ff_unit_framer_cp496_FLAGS := -GCP_LEN=496
-SIM_TESTS += ff_unit_framer ff_unit_framer_cp0 ff_unit_framer_cp496
+SIM_TESTS += ff_unit_framer ff_unit_framer_cp0
 ff_unit_framer_BENCH := ff_unit_framer
 ff_unit_framer_cp0_BENCH := ff_unit_framer_cp0
 ff_unit_framer_cp0_ARGS := +list=ff_unit_framer_cp0
-ff_unit_framer_cp496_BENCH := ff_unit_framer_cp496
-ff_unit_framer_cp496_ARGS := +list=ff_unit_framer_cp496
-TESTS += ff_unit_framer ff_unit_framer_cp0 ff_unit_framer_cp496
-# The back-off at its edges: cp_len + b = 488 + 8 = 496 puts reference 0 exactly at the
-# deadline D = 2032 at the pulse (sent; one sample more and it is dropped, as at 496),
-# and cp_len 5 below cp_backoff 16 gives b = min(16, 5) = 5.
-BENCHES += ff_unit_framer_cp488 ff_unit_framer_cp5_bo16
-ff_unit_framer_cp488_BLOCK := fft_framer
-ff_unit_framer_cp488_TOP := tb_ff_framer
-ff_unit_framer_cp488_SRC := $(FF_FRAMER_SRC)
-ff_unit_framer_cp488_FLAGS := -GCP_LEN=488
+TESTS += ff_unit_framer ff_unit_framer_cp0
+# The largest legal cp_len + b = 495 (specification, "Configuration"): cp_len 487 at the
+# default back-off and 495 without one; reference 0 is then decided at D = 2031, or at
+# the deadline D = 2032 when a sample is presented in the pulse clock. cp_len 5 below
+# cp_backoff 16 gives b = min(16, 5) = 5.
+BENCHES += ff_unit_framer_cp487 ff_unit_framer_cp495_bo0 ff_unit_framer_cp5_bo16
+ff_unit_framer_cp487_BLOCK := fft_framer
+ff_unit_framer_cp487_TOP := tb_ff_framer
+ff_unit_framer_cp487_SRC := $(FF_FRAMER_SRC)
+ff_unit_framer_cp487_FLAGS := -GCP_LEN=487
+ff_unit_framer_cp495_bo0_BLOCK := fft_framer
+ff_unit_framer_cp495_bo0_TOP := tb_ff_framer
+ff_unit_framer_cp495_bo0_SRC := $(FF_FRAMER_SRC)
+ff_unit_framer_cp495_bo0_FLAGS := -GCP_LEN=495 -GCP_BACKOFF=0
 ff_unit_framer_cp5_bo16_BLOCK := fft_framer
 ff_unit_framer_cp5_bo16_TOP := tb_ff_framer
 ff_unit_framer_cp5_bo16_SRC := $(FF_FRAMER_SRC)
 ff_unit_framer_cp5_bo16_FLAGS := -GCP_LEN=5 -GCP_BACKOFF=16
-SIM_TESTS += ff_unit_framer_cp488 ff_unit_framer_cp5_bo16
-ff_unit_framer_cp488_BENCH := ff_unit_framer_cp488
-ff_unit_framer_cp488_ARGS := +list=ff_unit_framer_cp488
+SIM_TESTS += ff_unit_framer_cp487 ff_unit_framer_cp495_bo0 ff_unit_framer_cp5_bo16
+ff_unit_framer_cp487_BENCH := ff_unit_framer_cp487
+ff_unit_framer_cp487_ARGS := +list=ff_unit_framer_cp487
+ff_unit_framer_cp495_bo0_BENCH := ff_unit_framer_cp495_bo0
+ff_unit_framer_cp495_bo0_ARGS := +list=ff_unit_framer_cp495_bo0
 ff_unit_framer_cp5_bo16_BENCH := ff_unit_framer_cp5_bo16
 ff_unit_framer_cp5_bo16_ARGS := +list=ff_unit_framer_cp5_bo16
-TESTS += ff_unit_framer_cp488 ff_unit_framer_cp5_bo16
+TESTS += ff_unit_framer_cp487 ff_unit_framer_cp495_bo0 ff_unit_framer_cp5_bo16
+
+# The legal range stops elaboration beyond cp_len + b = 495: the block elaborates in
+# Verilator (warnings fatal) and slang at the bound, and both stop with the framer's
+# error one sample above it, at back-offs 8, 0 and 16.
+FF_CFG_LIMIT_CASES := 487:8:pass 488:8:fail 495:0:pass 496:0:fail 479:16:pass 480:16:fail
+FF_CFG_LIMIT_SRC := -f $(fft_framer_SIM_F) tests/fft_framer/unit/tb_ff_cfg_limit.sv
+test-ff_elab_cp_limit: $(call flist,$(fft_framer_RTL_F)) $(call flist,$(fft_framer_SIM_F)) \
+  tests/fft_framer/unit/tb_ff_cfg_limit.sv
+	@mkdir -p $(BUILD)/ff_elab_cp_limit
+	@{ bad=0; for c in $(FF_CFG_LIMIT_CASES); do \
+	  IFS=: read -r cp bo want <<< "$$c"; log=$(BUILD)/ff_elab_cp_limit/cp$$cp; \
+	  $(VERILATOR) --lint-only -Wno-lint -Wno-style --top-module tb_ff_cfg_limit -GCP_LEN=$$cp \
+	    -GCP_BACKOFF=$$bo $(FF_CFG_LIMIT_SRC) > $$log.verilator.log 2>&1 && v=pass || v=fail; \
+	  slang --top tb_ff_cfg_limit -GCP_LEN=$$cp -GCP_BACKOFF=$$bo $(FF_CFG_LIMIT_SRC) \
+	    > $$log.slang.log 2>&1 && s=pass || s=fail; \
+	  got=error; [ $$v = pass ] && [ $$s = pass ] && got=pass; \
+	  [ $$v = fail ] && [ $$s = fail ] && grep -q "configuration outside its legal ranges" \
+	    $$log.verilator.log && grep -q "configuration outside its legal ranges" $$log.slang.log \
+	    && got=fail; \
+	  echo "cp_len $$cp, cp_backoff $$bo: Verilator $$v, slang $$s: $$got, expected $$want"; \
+	  [ "$$got" = "$$want" ] || bad=1; done; \
+	  if [ $$bad = 0 ]; then echo "TEST PASSED"; else echo "TEST FAILED"; fi; } \
+	  > $(BUILD)/ff_elab_cp_limit/ff_elab_cp_limit.log 2>&1
+	@if grep -q '^TEST PASSED' $(BUILD)/ff_elab_cp_limit/ff_elab_cp_limit.log; \
+	  then echo PASS > $(BUILD)/ff_elab_cp_limit/ff_elab_cp_limit.result; \
+	  else echo FAIL > $(BUILD)/ff_elab_cp_limit/ff_elab_cp_limit.result; fi
+	@echo "ff_elab_cp_limit: $$(cat $(BUILD)/ff_elab_cp_limit/ff_elab_cp_limit.result)"
+TESTS += ff_elab_cp_limit
 
 # Top level against the model: one bench at the default cp_len, one at cp_len = 0.
 FF_TOP_SRC := $(FF_TB_PKG) tests/fft_framer/top/tb_ff_top.sv
@@ -128,6 +157,46 @@ $(foreach t,stream sustain,\
 ff_top_stream_TIMEOUT := 900
 ff_top_stream_cp0_TIMEOUT := 900
 ff_top_stall_TIMEOUT := 900
+# Samples 17 to 255 clocks apart, fixed and drawn per sample; boundary errors forced
+# on the pulse; the payload index wrap at 2^16 (at cp_len = 0, where a jump in time
+# reaches it); and the slowest configuration, clks_per_sample = 255.
+$(foreach t,gaps timing,\
+  $(eval SIM_TESTS += ff_top_$(t))$(eval ff_top_$(t)_BENCH := ff_top)\
+  $(eval ff_top_$(t)_ARGS := +test=$(t))$(eval TESTS += ff_top_$(t)))
+SIM_TESTS += ff_top_wrap
+ff_top_wrap_BENCH := ff_top_cp0
+ff_top_wrap_ARGS := +test=wrap
+TESTS += ff_top_wrap
+# The abandon rule: a pulse in every state of the block, at the default cp_len and at the
+# largest legal cp_len + b = 495 (cp_len 487 with the default back-off, 495 without).
+SIM_TESTS += ff_top_abandon
+ff_top_abandon_BENCH := ff_top
+ff_top_abandon_ARGS := +test=abandon
+TESTS += ff_top_abandon
+BENCHES += ff_top_cp487 ff_top_cp495_bo0
+ff_top_cp487_BLOCK := fft_framer
+ff_top_cp487_TOP := tb_ff_top
+ff_top_cp487_SRC := $(FF_TOP_SRC)
+ff_top_cp487_FLAGS := -GCP_LEN=487
+ff_top_cp495_bo0_BLOCK := fft_framer
+ff_top_cp495_bo0_TOP := tb_ff_top
+ff_top_cp495_bo0_SRC := $(FF_TOP_SRC)
+ff_top_cp495_bo0_FLAGS := -GCP_LEN=495 -GCP_BACKOFF=0
+SIM_TESTS += ff_top_abandon_cp487 ff_top_abandon_cp495_bo0
+ff_top_abandon_cp487_BENCH := ff_top_cp487
+ff_top_abandon_cp487_ARGS := +test=abandon
+ff_top_abandon_cp495_bo0_BENCH := ff_top_cp495_bo0
+ff_top_abandon_cp495_bo0_ARGS := +test=abandon
+TESTS += ff_top_abandon_cp487 ff_top_abandon_cp495_bo0
+BENCHES += ff_top_cps255
+ff_top_cps255_BLOCK := fft_framer
+ff_top_cps255_TOP := tb_ff_top
+ff_top_cps255_SRC := $(FF_TOP_SRC)
+ff_top_cps255_FLAGS := -GCLKS_PER_SAMPLE=255
+SIM_TESTS += ff_top_gaps_cps255
+ff_top_gaps_cps255_BENCH := ff_top_cps255
+ff_top_gaps_cps255_ARGS := +test=gaps
+TESTS += ff_top_gaps_cps255
 
 # Joint test with volley_sync: its simulation sources, its DPI-C package and its C model
 # join the block's own (volley_sync's sym_start_o, cfo_o, cfo_valid_o drive the framer).

@@ -24,7 +24,14 @@
 //   ffm_blk_win(w, ...) its meta, exponent, list number and too_old (too old or
 //   not present when it became ready: the block must drop it), ffm_blk_bin(w, k)
 //   its expected bins, ffm_blk_loaded(w, n) its derotated values. ffm_blk_stop()
-//   ends the list (enable_i fell); the last 1,024 windows are kept.
+//   ends the list (enable_i fell); the last 1,024 windows are kept. ffm_blk_skip(count)
+//   moves the pending payload window count windows on, a jump in time that changes
+//   nothing but the payload number (0 if count x (512 + cp_len) samples is not a
+//   multiple of 2^16 or the phase would move).
+// Clock by clock: ffm_ctl_config(clks_per_sample, cp_len, cp_backoff), then each clock
+//   read ffm_ctl_out (out_valid_o and the window and bin of the value), ffm_ctl_flag and
+//   ffm_ctl_count, then ffm_ctl_step with that clock's inputs. Its windows are named by
+//   list (one per enabled pulse since reset), kind and index, as the block model's.
 
 package ffm_dpi_pkg;
 
@@ -227,6 +234,7 @@ package ffm_dpi_pkg;
     input int inverse
   );
   import "DPI-C" function void ffm_blk_stop();
+  import "DPI-C" function int ffm_blk_skip(input longint count);
   import "DPI-C" function int ffm_blk_active();
   import "DPI-C" function int ffm_blk_windows();
   import "DPI-C" function int ffm_blk_win(
@@ -239,6 +247,11 @@ package ffm_dpi_pkg;
     output int exp,
     output int list,
     output int too_old
+  );
+  import "DPI-C" function int ffm_blk_find(
+    input int list,
+    input int kind,
+    input int index
   );
   import "DPI-C" function void ffm_blk_bin(
     input  int w,
@@ -253,5 +266,159 @@ package ffm_dpi_pkg;
     output int yq
   );
   import "DPI-C" function real ffm_blk_sqnr(input int w);
+
+  // clock by clock: the control of the whole block (window list with the abandon rule,
+  // loader reads, buffer phases, unload, output skid buffer, flags and counts)
+  localparam int FFM_PH_EMPTY = 0;
+  localparam int FFM_PH_LOAD = 1;
+  localparam int FFM_PH_FULL = 2;
+  localparam int FFM_PH_XFORM = 3;
+  localparam int FFM_PH_DONE = 4;
+  localparam int FFM_PH_UNLOAD = 5;
+  localparam int FFM_ST_IDLE = 0;
+  localparam int FFM_ST_WAIT = 1;
+  localparam int FFM_ST_LOAD = 2;
+  localparam int FFM_ST_SETTLE = 3;
+  localparam int FFM_FL_OVERRUN = 0;
+  localparam int FFM_FL_RESTART = 1;
+  localparam int FFM_FL_DROP = 2;
+  localparam int FFM_FL_ABANDON = 3;
+  localparam int FFM_FL_NOCFO = 4;
+  import "DPI-C" function void ffm_ctl_config(
+    input int clks_per_sample,
+    input int cp_len,
+    input int cp_backoff
+  );
+  import "DPI-C" function void ffm_ctl_reset();
+  import "DPI-C" function void ffm_ctl_step(
+    input int strobe,
+    input int pulse,
+    input int enable,
+    input int cfo,
+    input int cfo_valid,
+    input int ref_windows,
+    input int sym_count,
+    input int inverse,
+    input int out_ready,
+    input int clr
+  );
+  import "DPI-C" function int ffm_ctl_out(
+    output int list,
+    output int kind,
+    output int index,
+    output int inverse,
+    output int bin
+  );
+  import "DPI-C" function int ffm_ctl_flag(input int which);
+  import "DPI-C" function int ffm_ctl_count(input int which);
+  import "DPI-C" function int ffm_ctl_state();
+  import "DPI-C" function int ffm_ctl_phase(input int buffer);
+  import "DPI-C" function int ffm_ctl_pointer(input int which);
+  import "DPI-C" function int ffm_ctl_win_o(
+    output int list,
+    output int kind,
+    output int index,
+    output int start,
+    output int phase
+  );
+  import "DPI-C" function int ffm_ctl_ld(
+    output int list,
+    output int kind,
+    output int index,
+    output int n
+  );
+  import "DPI-C" function int ffm_ctl_abandon_clock();
+  import "DPI-C" function int ffm_ctl_taken(input int buffer);
+  import "DPI-C" function int ffm_ctl_xform_last(input int buffer);
+  import "DPI-C" function int ffm_ctl_handover();
+  import "DPI-C" function int ffm_ctl_unloading(
+    output int list,
+    output int kind,
+    output int index
+  );
+  import "DPI-C" function int ffm_ctl_skip(input longint count);
+  import "DPI-C" function int ffm_ctl_list();
+  import "DPI-C" function void ffm_ctl_external_engine(input int on);
+  import "DPI-C" function void ffm_ctl_ld_ready(input int ready);
+  import "DPI-C" function int ffm_ctl_event(input int which);
+  import "DPI-C" function int ffm_ctl_ring_read(
+    output int start,
+    output int m_first,
+    output int samples
+  );
+  import "DPI-C" function int ffm_ctl_rot(
+    output int start,
+    output int phase,
+    output int cfo,
+    output int kind,
+    output int index,
+    output int inverse,
+    output int n
+  );
+  import "DPI-C" function int ffm_ctl_ld_full(
+    output int start,
+    output int phase,
+    output int cfo,
+    output int kind,
+    output int index,
+    output int inverse,
+    output int n
+  );
+  import "DPI-C" function int ffm_ctl_win_cfo(
+    output int cfo,
+    output int inverse
+  );
+  import "DPI-C" function int ffm_ctl_pending(
+    output int kind,
+    output int index,
+    output int start,
+    output int d
+  );
+  import "DPI-C" function int ffm_ctl_loader_busy();
+  import "DPI-C" function int ffm_ctl_active();
+  import "DPI-C" function int ffm_ctl_errors();
+  import "DPI-C" function longint ffm_ctl_figure(input int which);
+  // cover points of the abandon rule (ffm.h): counts of abandon clocks
+  localparam int FFM_COV_LOADER = 0;
+  localparam int FFM_COV_LOAD = 1;
+  localparam int FFM_COV_FULL = 2;
+  localparam int FFM_COV_XFORM = 3;
+  localparam int FFM_COV_DONE = 4;
+  localparam int FFM_COV_UNLOAD = 5;
+  localparam int FFM_COV_TWO = 6;
+  localparam int FFM_COV_BOTH_BUSY = 7;
+  localparam int FFM_COV_LAST_BIN = 8;
+  localparam int FFM_COV_STALLED = 9;
+  localparam int FFM_COV_FIRST_READ = 10;
+  localparam int FFM_COV_IDLE = 11;
+  localparam int FFM_COV_RESTART_NONE = 12;
+  localparam int FFM_COV_ABANDON_ONLY = 13;
+  localparam int FFM_COV_BACK_TO_BACK = 14;
+  localparam int FFM_COV_N = 15;
+  import "DPI-C" function longint ffm_ctl_cover(input int which);
+
+  // the engine alone, clock by clock (ffm.h)
+  import "DPI-C" function void ffm_eng_reset();
+  import "DPI-C" function int ffm_eng_step(
+    input int ld_valid,
+    input int ld_n,
+    input int kind,
+    input int index,
+    input int inverse,
+    input int abandon,
+    input int fout_ready
+  );
+  import "DPI-C" function int ffm_eng_bufs(input int abandon);
+  import "DPI-C" function int ffm_eng_fout(
+    output int load,
+    output int kind,
+    output int index,
+    output int inverse,
+    output int bin
+  );
+  import "DPI-C" function int ffm_eng_ld_ready();
+  import "DPI-C" function int ffm_eng_phase(input int buffer);
+  import "DPI-C" function int ffm_eng_load_of(input int buffer);
+  import "DPI-C" function int ffm_eng_errors();
 
 endpackage

@@ -136,6 +136,10 @@ int ffm_blk_fill(void);
  * list (a restart by the model's reckoning), 0 if ignored */
 int ffm_blk_pulse(int enable, int cfo, int cfo_valid, int ref_windows, int sym_count, int inverse);
 void ffm_blk_stop(void);                          /* enable fell: end the list now */
+/* the pending payload window moves count windows on (a jump in time of count x
+ * (512 + cp_len) samples, legal only if that is a multiple of 2^16 and cfo times it
+ * a multiple of 2^25, so that only the payload number differs); 0 if not legal */
+int ffm_blk_skip(long long count);
 int ffm_blk_active(void);                         /* the list still has windows to come */
 int ffm_blk_windows(void);                        /* windows computed so far */
 /* window w: kind, index (16 bits), inverse, start index, start phase, exponent,
@@ -143,9 +147,116 @@ int ffm_blk_windows(void);                        /* windows computed so far */
  * became ready, so the block must drop it); returns 0 if w is not stored */
 int ffm_blk_win(int w, int *kind, int *index, int *inverse, int *start, int *phase, int *exp,
                 int *list, int *too_old);
+/* the newest stored window of that list, kind and index (16 bits), or -1 */
+int ffm_blk_find(int list, int kind, int index);
 void ffm_blk_bin(int w, int k, int *oi, int *oq);
 void ffm_blk_loaded(int w, int n, int *yi, int *yq); /* derotated value n */
 double ffm_blk_sqnr(int w);
+
+/* ------------------------------------------------------------ clock by clock
+ * The control of the whole block, one call of ffm_ctl_step per clock with the
+ * inputs of that clock (after reading the outputs of that clock): front-end
+ * pacing, ring writes, the framer with the abandon rule, the loader's reads, the
+ * derotator's latency, the engine's buffer phases and unload, the output stage's
+ * skid buffer, flags and counts. A window is named by list (one per pulse with
+ * enable_i high, from 0), kind and index; its values come from the block model. */
+#define FFM_PH_EMPTY 0
+#define FFM_PH_LOAD 1
+#define FFM_PH_FULL 2
+#define FFM_PH_XFORM 3
+#define FFM_PH_DONE 4
+#define FFM_PH_UNLOAD 5
+#define FFM_ST_IDLE 0
+#define FFM_ST_WAIT 1
+#define FFM_ST_LOAD 2
+#define FFM_ST_SETTLE 3
+void ffm_ctl_config(int clks_per_sample, int cp_len, int cp_backoff);
+void ffm_ctl_reset(void);
+void ffm_ctl_step(int strobe, int pulse, int enable, int cfo, int cfo_valid, int ref_windows,
+                  int sym_count, int inverse, int out_ready, int clr);
+/* out_valid_o and, when valid, the value's window and bin */
+int ffm_ctl_out(int *list, int *kind, int *index, int *inverse, int *bin);
+/* flags 0 overrun, 1 restart, 2 drop, 3 abandon, 4 nocfo; counts 0 .. 3 the same */
+#define FFM_FL_OVERRUN 0
+#define FFM_FL_RESTART 1
+#define FFM_FL_DROP 2
+#define FFM_FL_ABANDON 3
+#define FFM_FL_NOCFO 4
+int ffm_ctl_flag(int which);
+int ffm_ctl_count(int which);
+int ffm_ctl_state(void);                          /* FFM_ST_* */
+int ffm_ctl_phase(int buf);                       /* FFM_PH_* of buffer 0 or 1 */
+int ffm_ctl_pointer(int which);                   /* 0 load, 1 transform, 2 unload */
+int ffm_ctl_win_o(int *list, int *kind, int *index, int *start, int *phase);
+/* ld_o of the derotator (in the abandon clock it is not taken): window and value n */
+int ffm_ctl_ld(int *list, int *kind, int *index, int *n);
+int ffm_ctl_abandon_clock(void);                  /* this clock is an abandon clock */
+int ffm_ctl_taken(int buf);                       /* values of the buffer's window taken */
+int ffm_ctl_unloading(int *list, int *kind, int *index); /* the window in UNLOAD, if any */
+int ffm_ctl_xform_last(int buf);                  /* this clock is the buffer's last transform clock */
+int ffm_ctl_handover(void);                       /* bin the engine hands over this clock, or -1 */
+int ffm_ctl_skip(long long count);                /* as ffm_blk_skip, for the pending window */
+int ffm_ctl_list(void);
+/* the framer's unit bench: the model without its engine, ld_ready_i set before each step */
+void ffm_ctl_external_engine(int on);
+void ffm_ctl_ld_ready(int ready);
+/* framer events of this clock: 0 restart_o, 1 drop_o, 2 nocfo_o, 3 abandon_o,
+ * 4 abandon_load_o */
+int ffm_ctl_event(int which);
+/* the ring read on the port this clock: window start, number of its first sample, samples */
+int ffm_ctl_ring_read(int *start, int *m_first, int *samples);
+/* rot_o and ld_o: the window (start, phase of its sample 0, cfo, meta) and the number n */
+int ffm_ctl_rot(int *start, int *phase, int *cfo, int *kind, int *index, int *inverse, int *n);
+int ffm_ctl_ld_full(int *start, int *phase, int *cfo, int *kind, int *index, int *inverse,
+                    int *n);
+int ffm_ctl_win_cfo(int *cfo, int *inverse);      /* win_o's cfo and inverse */
+int ffm_ctl_pending(int *kind, int *index, int *start, int *d); /* the list's next window */
+int ffm_ctl_loader_busy(void);
+int ffm_ctl_active(void);                         /* anything framed, in the engine or out */
+int ffm_ctl_errors(void);                         /* the model's own consistency checks */
+/* cover points of the abandon rule since reset, each counted in an abandon clock: the
+ * pulse found a window in the loader (LOADER); buffers in each phase; two windows
+ * abandoned; both buffers holding windows; bin 511 of the unloading window taken in
+ * the abandon clock; a consumer holding the output with a window unloading; a first
+ * unload read formed in the pulse clock itself (that window completes); the block
+ * idle; a restart with nothing abandoned; an abandon without a restart; a second
+ * pulse in the abandon clock of the first */
+#define FFM_COV_LOADER 0
+#define FFM_COV_LOAD 1
+#define FFM_COV_FULL 2
+#define FFM_COV_XFORM 3
+#define FFM_COV_DONE 4
+#define FFM_COV_UNLOAD 5
+#define FFM_COV_TWO 6
+#define FFM_COV_BOTH_BUSY 7
+#define FFM_COV_LAST_BIN 8
+#define FFM_COV_STALLED 9
+#define FFM_COV_FIRST_READ 10
+#define FFM_COV_IDLE 11
+#define FFM_COV_RESTART_NONE 12
+#define FFM_COV_ABANDON_ONLY 13
+#define FFM_COV_BACK_TO_BACK 14
+#define FFM_COV_N 15
+long long ffm_ctl_cover(int which);
+/* figures since reset: 0 abandon events, 1 windows abandoned, 2 drops, 3 restarts,
+ * 4 clocks */
+long long ffm_ctl_figure(int which);
+
+/* ------------------------------------------------------------ the engine alone
+ * The transform engine's control by itself, one ffm_eng_step per clock with the
+ * value on ld_i (its number n in the window, 0 first, 511 last), abandon_i and
+ * fout_ready_i of that clock; read ffm_eng_fout (fout_o: the window, named by its
+ * load number from 0 and its meta, and the bin) and ffm_eng_ld_ready before it.
+ * ffm_eng_step returns abandon_bufs_o of the clock. */
+void ffm_eng_reset(void);
+int ffm_eng_step(int ld_valid, int ld_n, int kind, int index, int inverse, int abandon,
+                 int fout_ready);
+int ffm_eng_bufs(int abandon);                    /* abandon_bufs_o before the step */
+int ffm_eng_fout(int *load, int *kind, int *index, int *inverse, int *bin);
+int ffm_eng_ld_ready(void);
+int ffm_eng_phase(int buf);
+int ffm_eng_load_of(int buf);                     /* load number of the buffer's window */
+int ffm_eng_errors(void);
 
 #ifdef __cplusplus
 }

@@ -236,6 +236,25 @@ int ffm_blk_pulse(int enable, int cfo, int cfo_valid, int ref_windows, int sym_c
     return r;
 }
 
+/* The list moves count payload windows on with nothing computed: the state the
+ * block reaches when count x (512 + cp_len) more samples pass with every window
+ * dropped. It is the same state but for the payload number only if that many
+ * samples are a multiple of 2^16 (every index and ring address unchanged) and
+ * cfo x that many samples a multiple of 2^25 (every phase unchanged); returns 0 and
+ * does nothing otherwise, or when no payload window is pending. */
+int ffm_blk_skip(long long count)
+{
+    long long samples = count * (long long)(FFM_N + blk.cp_len);
+    long long turn = ((long long)blk.cfo * samples) % FFM_PH_MOD;
+    if (!blk.active || blk.kind != FFM_KIND_PAY || count < 0 || samples % IDX_MOD != 0 ||
+        turn != 0)
+        return 0;
+    if (blk.sym_count != 0 && blk.index + count > blk.sym_count)
+        return 0;
+    blk.index += count;
+    return 1;
+}
+
 void ffm_blk_stop(void)
 {
     blk.active = 0;
@@ -273,6 +292,17 @@ int ffm_blk_win(int w, int *kind, int *index, int *inverse, int *start, int *pha
     *list = r->list;
     *too_old = r->too_old;
     return 1;
+}
+
+int ffm_blk_find(int list, int kind, int index)
+{
+    int w;
+    for (w = blk.windows - 1; w >= 0 && w >= blk.windows - STORE_LEN; w--) {
+        ffm_win_rec_t *r = &store[w % STORE_LEN];
+        if (r->list == list && r->kind == kind && r->index == (index & (IDX_MOD - 1)))
+            return w;
+    }
+    return -1;
 }
 
 void ffm_blk_bin(int w, int k, int *oi, int *oq)

@@ -1,8 +1,8 @@
 /* fft_framer reference model self test (fft_framer specification, "Verification",
- * ff_model_self): table, phase closed form against the incremental form, rotator
- * error bound, BFP bounds on random, full-scale, impulse, DC, single-bin and corner
- * inputs, inverse after forward, and SQNR against double precision on 100
- * windows at full scale and 100 at 30 dB back-off, against the targets. */
+ * ff_model_self): table, phase closed form against the incremental form, rotator error
+ * bound, BFP bounds on corner inputs, inverse after forward, SQNR on 100 windows at full
+ * scale and 100 at 30 dB back-off against the targets, and the clock-level model against
+ * the latencies the specification derives (pulses into idle, a load, an unload). */
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -402,6 +402,121 @@ static void test_blk(void)
            "(cp_len %d)\n", len, b, 5, bk, cp);
 }
 
+/* ------------------------------------------------------------------ clock by clock
+ * The clock-level model against the figures the specification derives from its rules
+ * ("Framing", latencies of a pulse and both reference windows in every state;
+ * "Performance budget"): samples every 16 clocks, consumer ready. */
+static long long ctl_clock;
+static long long ctl_win_clock[8];
+static int ctl_wins;
+static long long ctl_first_read;
+static long long ctl_last_bin[8];
+static int ctl_last_bins;
+static int ctl_out_list[8], ctl_out_kind[8], ctl_out_index[8], ctl_outs;
+
+static void ctl_tick(int pulse, int refs, int count)
+{
+    int l, k, i, inv, bin, st, mf, ns;
+    if (ffm_ctl_win_o(&l, &k, &i, &st, &mf) && ctl_wins < 8)
+        ctl_win_clock[ctl_wins++] = ctl_clock;
+    if (ctl_first_read < 0 && ffm_ctl_ring_read(&st, &mf, &ns))
+        ctl_first_read = ctl_clock;
+    if (ffm_ctl_out(&l, &k, &i, &inv, &bin)) {
+        if (bin == 0 && ctl_outs < 8) {
+            ctl_out_list[ctl_outs] = l;
+            ctl_out_kind[ctl_outs] = k;
+            ctl_out_index[ctl_outs++] = i;
+        }
+        if (bin == FFM_N - 1 && ctl_last_bins < 8)
+            ctl_last_bin[ctl_last_bins++] = ctl_clock;
+    }
+    ffm_ctl_step(ctl_clock % 16 == 0, pulse, 1, 12345, 1, refs, count, 0, 1, 0);
+    ctl_clock++;
+}
+
+static void ctl_marks(void)
+{
+    ctl_wins = 0;
+    ctl_first_read = -1;
+    ctl_last_bins = 0;
+    ctl_outs = 0;
+}
+
+/* clocks until the frame cycle 1 of a sample (strobe in clock % 16 == 0) */
+static void ctl_to_cycle1(void)
+{
+    while (ctl_clock % 16 != 2)
+        ctl_tick(0, 2, 1);
+}
+
+static void test_ctl(void)
+{
+    long long t;
+    int n, b_unl = -1, taken0 = 0;
+    ffm_ctl_config(16, 128, FFM_CP_BACKOFF);
+    ctl_clock = 0;
+    for (n = 0; n < 2200 * 16; n++)
+        ctl_tick(0, 2, 1);
+    /* a pulse into the idle block: the latency table and the backlog */
+    ctl_to_cycle1();
+    ctl_marks();
+    t = ctl_clock;
+    ctl_tick(1, 2, 1);
+    for (n = 0; n < 20000; n++)
+        ctl_tick(0, 2, 1);
+    check(ctl_wins == 3 && ctl_win_clock[0] == t + 3, "clock model: win_o of the first window at t + 3");
+    check(ctl_first_read == t + 5, "clock model: first ring read at t + 5");
+    check(ctl_last_bins == 3 && ctl_last_bin[0] - t <= 5737 && ctl_last_bin[1] - t <= 10402 &&
+              ctl_last_bin[2] - t <= 15068,
+          "clock model: backlog out by pulse + 5,737, + 10,402, + 15,068");
+    printf("clock model: idle pulse: win_o at t + %lld, first read t + %lld, bin 511 of the "
+           "backlog at t + %lld, %lld, %lld (spec: 5,737, 10,402, 15,068)\n",
+           ctl_win_clock[0] - t, ctl_first_read - t, ctl_last_bin[0] - t, ctl_last_bin[1] - t,
+           ctl_last_bin[2] - t);
+    /* a pulse finding a load and a transform: both abandoned, references on time */
+    ctl_to_cycle1();
+    ctl_tick(1, 2, 3);
+    while (!((ffm_ctl_phase(0) == FFM_PH_XFORM && ffm_ctl_phase(1) == FFM_PH_LOAD) ||
+             (ffm_ctl_phase(1) == FFM_PH_XFORM && ffm_ctl_phase(0) == FFM_PH_LOAD)))
+        ctl_tick(0, 2, 3);
+    ctl_marks();
+    t = ctl_clock;
+    n = ffm_ctl_count(FFM_FL_ABANDON);
+    ctl_tick(1, 2, 1);
+    ctl_tick(0, 2, 1);
+    ctl_tick(0, 2, 1);
+    check(ffm_ctl_count(FFM_FL_ABANDON) == n + 2 && ffm_ctl_flag(FFM_FL_ABANDON),
+          "clock model: a pulse finding a load and a transform abandons 2, flag at t + 2");
+    for (n = 0; n < 1000; n++)
+        ctl_tick(0, 2, 1);
+    check(ctl_wins >= 2 && ctl_win_clock[0] == t + 3 && ctl_win_clock[1] <= t + 566,
+          "clock model: after an abandon reference 0 sent at t + 3, reference 1 by t + 566");
+    printf("clock model: pulse in a load with a transform: abandoned 2, references sent at "
+           "t + %lld and t + %lld (spec: 3 and at most 566)\n",
+           ctl_win_clock[0] - t, ctl_win_clock[1] - t);
+    /* a pulse while a window unloads: it completes, then the new list's reference 0 */
+    while (1) {
+        for (n = 0; n < 2; n++)
+            if (ffm_ctl_phase(n) == FFM_PH_UNLOAD && ffm_ctl_taken(n) >= 100)
+                b_unl = n;
+        if (b_unl >= 0)
+            break;
+        ctl_tick(0, 2, 1);
+    }
+    taken0 = ffm_ctl_taken(b_unl);
+    ctl_marks();
+    ctl_tick(1, 2, 1);
+    for (n = 0; n < 8000; n++)
+        ctl_tick(0, 2, 1);
+    check(ctl_last_bins >= 2 && ctl_outs >= 1 && ctl_out_list[0] == ffm_ctl_list() &&
+              ctl_out_kind[0] == FFM_KIND_REF && ctl_out_index[0] == 0,
+          "clock model: a window unloading completes, then the new reference 0");
+    printf("clock model: a pulse with bin %d of a window taken: it completes, next out: list %d "
+           "kind %d index %d\n",
+           taken0, ctl_out_list[0], ctl_out_kind[0], ctl_out_index[0]);
+    check(ffm_ctl_errors() == 0, "clock model: its own state consistent");
+}
+
 int main(void)
 {
     test_table();
@@ -410,6 +525,7 @@ int main(void)
     test_bfp();
     test_inverse();
     test_blk();
+    test_ctl();
     test_sqnr("ff-model-self-full-scale", BACKOFF_FS, SQNR_FS_DB);
     test_sqnr("ff-model-self-backed-off", BACKOFF_BO, SQNR_BO_DB);
     if (failures) {

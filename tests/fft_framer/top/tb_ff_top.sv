@@ -1,8 +1,8 @@
-// Top-level bench of fft_framer against the bit-true reference model over DPI-C
-// (fft_framer specification, "Verification"): every bin, exponent, kind, index,
-// inverse bit and last-of-window of every delivered window, the flags and counts;
-// +test=frames|stream|sustain|stall|sqnr|corners; cp_len and cp_backoff from the
-// parameters CP_LEN and CP_BACKOFF (the model frames with the same back-off).
+// Top-level bench of fft_framer against the reference model over DPI-C (fft_framer
+// specification, "Verification"): every clock as the clock-level model, every value as the
+// bit-true block model, the flags and counts; +test=frames|stream|sustain|stall|sqnr|
+// corners|gaps|timing|wrap|abandon; cp_len, cp_backoff and clks_per_sample from the
+// parameters CP_LEN, CP_BACKOFF and CLKS_PER_SAMPLE.
 
 module tb_ff_top;
   import ff_pkg::*;
@@ -11,16 +11,17 @@ module tb_ff_top;
 
   parameter int CP_LEN = 128;
   parameter int CP_BACKOFF = FFM_CP_BACKOFF;
+  parameter int CLKS_PER_SAMPLE = 16;
 
   localparam ff_cfg_t CFG = '{
-      clks_per_sample: 16,
+      clks_per_sample: CLKS_PER_SAMPLE,
       cp_len: CP_LEN,
       fft_len: 512,
       ring_depth: 2048,
       drop_margin: 16,
       cp_backoff: CP_BACKOFF
   };
-  localparam int PACE = 16;
+  localparam int PACE = CLKS_PER_SAMPLE;
   localparam int N = 512;
   localparam int SYM = N + CP_LEN;
   localparam int HALF_PERIOD = 5;
@@ -57,9 +58,11 @@ module tb_ff_top;
   logic                       restart;
   logic                       drop;
   logic                       nocfo;
+  logic                       abandon;
   logic        [   CNT_W-1:0] overrun_cnt;
   logic        [   CNT_W-1:0] restart_cnt;
   logic        [   CNT_W-1:0] drop_cnt;
+  logic        [   CNT_W-1:0] abandon_cnt;
   logic                       busy;
 
   fft_framer #(
@@ -92,9 +95,11 @@ module tb_ff_top;
       .restart_o    (restart),
       .drop_o       (drop),
       .nocfo_o      (nocfo),
+      .abandon_o    (abandon),
       .overrun_cnt_o(overrun_cnt),
       .restart_cnt_o(restart_cnt),
       .drop_cnt_o   (drop_cnt),
+      .abandon_cnt_o(abandon_cnt),
       .busy_o       (busy)
   );
 
@@ -124,12 +129,19 @@ module tb_ff_top;
   int src_i[$];
   int src_q[$];
   int gap_extra = 0;
+  int gap_lo = 0;  // when set, regular strobes gap_lo to gap_hi clocks apart
+  int gap_hi = 0;
   int early_rate = 0;  // per mille of clocks with an early strobe
   longint next_strobe = 4;
   longint last_regular = -100;
   int noise_amp = 8;  // idle stream when the source is empty
   longint force_early_at = -1;  // an early strobe in this clock
   int n_regular = 0;  // regular strobes since reset: the index of the next is n_regular
+
+  function automatic int next_gap();
+    if (gap_lo > 0) return gap_hi > gap_lo ? ffm_rng_range(gap_lo, gap_hi) : gap_lo;
+    return PACE + (gap_extra > 0 ? ffm_rng_range(0, gap_extra) : 0);
+  endfunction
 
   always @(negedge clk) begin : strobes
     smp_valid <= 1'b0;
@@ -144,7 +156,7 @@ module tb_ff_top;
       end
       last_regular = cyc;
       n_regular++;
-      next_strobe = cyc + PACE + (gap_extra > 0 ? ffm_rng_range(0, gap_extra) : 0);
+      next_strobe = cyc + next_gap();
     end else if (rst_n && cyc - last_regular < PACE && cyc - last_regular >= 1 &&
                  (cyc == force_early_at || (early_rate > 0 && ffm_rng_range(
             0, 999
@@ -183,14 +195,10 @@ module tb_ff_top;
   int n_model_windows = 0;
   bit stop_after_next = 1'b0;
 
-  // expected flags and counts since reset or clr_i
-  int exp_overrun = 0;
-  int exp_restart = 0;
-  bit exp_nocfo = 1'b0;
-  int n_missing = 0;  // windows not delivered: drops (or forgotten by a restart)
-  int n_missing_old = 0;  // of them the model's too old
-  int n_forget_max = 0;  // missing windows a restart may have forgotten
-  int restarted_lists[int];
+  // the window-level reckoning since reset or clr_i
+  int exp_restart = 0;  // pulses that replaced an unfinished list of the block model
+  int n_missing = 0;  // windows not delivered: dropped, abandoned or forgotten by a restart
+  int n_missing_old = 0;  // of them too old when they became ready
   int n_pulses = 0;
   int n_enabled = 0;  // pulses with enable_i high since reset: the model's list numbers
   int n_restarts_total = 0;
@@ -205,10 +213,13 @@ module tb_ff_top;
   int got_inv;
   longint got_first_cyc;
   // loaded values seen on the engine's load port, window by window
-  int y_i[$];
-  int y_q[$];
-  int cur_y_i[$];
-  int cur_y_q[$];
+  // loaded values by window, keyed by the model's list, kind and index
+  class loaded_c;
+    int yi[N];
+    int yq[N];
+    int n;
+  endclass
+  loaded_c loaded[string];
   bit hold_valid = 1'b0;
   logic [64:0] hold_word;
 
@@ -223,6 +234,28 @@ module tb_ff_top;
   real sqnr_sum = 0.0;
   int sqnr_n = 0;
   bit print_sqnr = 1'b0;
+  // delivered windows kept for a test's own scoring
+  class kept_win_c;
+    int kind;
+    int index;
+    int exponent;
+    int re[N];
+    int im[N];
+  endclass
+  bit keep_windows = 1'b0;
+  kept_win_c kept[$];
+
+  function automatic void keep_window();
+    kept_win_c kw = new();
+    kw.kind = got_kind;
+    kw.index = got_index;
+    kw.exponent = got_exp;
+    for (int k = 0; k < N; k++) begin
+      kw.re[k] = got_i[k];
+      kw.im[k] = got_q[k];
+    end
+    kept.push_back(kw);
+  endfunction
 
   function automatic longint frame_cycle_now();
     return cyc - last_sc - 1;
@@ -253,12 +286,9 @@ module tb_ff_top;
       end
       if (sym_start) handle_pulse();
       if (clr) begin
-        exp_overrun = 0;
         exp_restart = 0;
-        exp_nocfo = 1'b0;
         n_missing = 0;
         n_missing_old = 0;
-        n_forget_max = 0;
       end
       accept = smp_valid && (!have_last || cyc - last_accept >= PACE);
       if (accept) begin
@@ -267,14 +297,144 @@ module tb_ff_top;
         last_sc = cyc;
         acc_q.push_back('{cyc, int'(smp_i), int'(smp_q)});
         n_accepted++;
-      end else if (smp_valid) begin
-        exp_overrun++;
       end
       capture_load();
       check_output();
+      ctl_check();
+      abandon_props();
+      ffm_ctl_step(int'(smp_valid), int'(sym_start), int'(enable), int'(cfo), int'(cfo_valid),
+                   int'(ref_windows), int'(sym_count), int'(inverse), int'(out_ready), int'(clr));
+      if (sym_start && enable) after_pulse();
     end
     cyc <= cyc + 1;
   end
+
+  // Every clock against the clock-level model: out_valid_o, the window, bin, value and
+  // exponent of a valid output (the values from the block model's window of that list,
+  // kind and index), every flag and count.
+  int n_ctl_values = 0;
+  int n_ctl_errors_seen = 0;
+  task automatic ctl_check();
+    int m_list, m_kind, m_index, m_inv, m_bin, m_valid;
+    int w, oi, oq, kind, index, inv, start, ph, e, list, too_old;
+    m_valid = ffm_ctl_out(m_list, m_kind, m_index, m_inv, m_bin);
+    if (m_valid != int'(out_valid)) begin
+      fail($sformatf(
+           "out_valid_o %0d, the clock-level model %0d (its window list %0d kind %0d index %0d bin %0d)",
+           out_valid,
+           m_valid,
+           m_list,
+           m_kind,
+           m_index,
+           m_bin
+           ));
+    end else if (m_valid != 0) begin
+      n_ctl_values++;
+      if (int'(out_kind) != m_kind || int'(out_index) != m_index || int'(out_inverse) != m_inv ||
+          int'(out_bin) != m_bin || out_last != (m_bin == N - 1))
+        fail($sformatf(
+             "output kind %0d index %0d inverse %0d bin %0d last %0d, the model kind %0d index %0d inverse %0d bin %0d",
+             out_kind,
+             out_index,
+             out_inverse,
+             out_bin,
+             out_last,
+             m_kind,
+             m_index,
+             m_inv,
+             m_bin
+             ));
+      w = ffm_blk_find(m_list, m_kind, m_index);
+      if (w < 0)
+        fail($sformatf(
+             "the model's window list %0d kind %0d index %0d not computed", m_list, m_kind, m_index
+             ));
+      else begin
+        void'(ffm_blk_win(w, kind, index, inv, start, ph, e, list, too_old));
+        ffm_blk_bin(w, m_bin, oi, oq);
+        if (int'(out_i) != oi || int'(out_q) != oq || int'(out_exp) != e)
+          fail($sformatf(
+               "list %0d kind %0d index %0d bin %0d: %0d %0d exponent %0d, model %0d %0d exponent %0d",
+               m_list,
+               m_kind,
+               m_index,
+               m_bin,
+               out_i,
+               out_q,
+               out_exp,
+               oi,
+               oq,
+               e
+               ));
+      end
+    end
+    if (int'(overrun) != ffm_ctl_flag(
+            FFM_FL_OVERRUN
+        ) || int'(restart) != ffm_ctl_flag(
+            FFM_FL_RESTART
+        ) || int'(drop) != ffm_ctl_flag(
+            FFM_FL_DROP
+        ) || int'(abandon) != ffm_ctl_flag(
+            FFM_FL_ABANDON
+        ) || int'(nocfo) != ffm_ctl_flag(
+            FFM_FL_NOCFO
+        ))
+      fail($sformatf(
+           "flags overrun %0d restart %0d drop %0d abandon %0d nocfo %0d, the model %0d %0d %0d %0d %0d",
+           overrun,
+           restart,
+           drop,
+           abandon,
+           nocfo,
+           ffm_ctl_flag(
+               FFM_FL_OVERRUN
+           ),
+           ffm_ctl_flag(
+               FFM_FL_RESTART
+           ),
+           ffm_ctl_flag(
+               FFM_FL_DROP
+           ),
+           ffm_ctl_flag(
+               FFM_FL_ABANDON
+           ),
+           ffm_ctl_flag(
+               FFM_FL_NOCFO
+           )
+           ));
+    if (int'(overrun_cnt) != ffm_ctl_count(
+            FFM_FL_OVERRUN
+        ) || int'(restart_cnt) != ffm_ctl_count(
+            FFM_FL_RESTART
+        ) || int'(drop_cnt) != ffm_ctl_count(
+            FFM_FL_DROP
+        ) || int'(abandon_cnt) != ffm_ctl_count(
+            FFM_FL_ABANDON
+        ))
+      fail($sformatf(
+           "counts overrun %0d restart %0d drop %0d abandon %0d, the model %0d %0d %0d %0d",
+           overrun_cnt,
+           restart_cnt,
+           drop_cnt,
+           abandon_cnt,
+           ffm_ctl_count(
+               FFM_FL_OVERRUN
+           ),
+           ffm_ctl_count(
+               FFM_FL_RESTART
+           ),
+           ffm_ctl_count(
+               FFM_FL_DROP
+           ),
+           ffm_ctl_count(
+               FFM_FL_ABANDON
+           )
+           ));
+    if (ffm_ctl_errors() != n_ctl_errors_seen) begin
+      n_ctl_errors_seen = ffm_ctl_errors();
+      fail("the clock-level model found its own state inconsistent");
+    end
+  endtask
 
   task automatic handle_pulse();
     int r;
@@ -284,32 +444,54 @@ module tb_ff_top;
     if (enable) begin
       n_enabled++;
       if (r == 2) begin
-        restarted_lists[n_enabled-2] = 1;
         exp_restart++;
         n_restarts_total++;
       end
-      if (!cfo_valid) exp_nocfo = 1'b1;
       last_pulse_cyc = cyc;
       want_first_lat = 1'b1;
     end
     model_catch_up();
   endtask
 
+  function automatic string win_key(input int list, input int kind, input int index);
+    return $sformatf("%0d/%0d/%0d", list, kind, index);
+  endfunction
+
+  // The engine's load port against the clock-level model (valid, first, last, window),
+  // except in an abandon clock, where a value on it is not taken; the values are kept
+  // by window for the check against the block model once the window is delivered.
   task automatic capture_load();
-    if (!dut.ld.valid) return;
-    if (dut.ld.first) begin
-      cur_y_i = {};
-      cur_y_q = {};
+    int m_list, m_kind, m_index, m_n, m_valid;
+    string key;
+    if (ffm_ctl_abandon_clock() != 0) return;
+    m_valid = ffm_ctl_ld(m_list, m_kind, m_index, m_n);
+    if (m_valid != int'(dut.ld.valid)) begin
+      fail($sformatf("load port valid %0d, the clock-level model %0d", dut.ld.valid, m_valid));
+      return;
     end
-    cur_y_i.push_back(int'(dut.ld.i));
-    cur_y_q.push_back(int'(dut.ld.q));
-    if (dut.ld.last) begin
-      if (cur_y_i.size() != N) fail($sformatf("%0d values loaded in a window", cur_y_i.size()));
-      foreach (cur_y_i[n]) begin
-        y_i.push_back(cur_y_i[n]);
-        y_q.push_back(cur_y_q[n]);
-      end
+    if (m_valid == 0) return;
+    if (dut.ld.first != (m_n == 0) || dut.ld.last != (m_n == N - 1) ||
+        int'(dut.ld.meta.kind) != m_kind || int'(dut.ld.meta.index) != m_index)
+      fail($sformatf(
+           "load port first %0d last %0d kind %0d index %0d, the model value %0d of kind %0d index %0d",
+           dut.ld.first,
+           dut.ld.last,
+           dut.ld.meta.kind,
+           dut.ld.meta.index,
+           m_n,
+           m_kind,
+           m_index
+           ));
+    key = win_key(m_list, m_kind, m_index);
+    if (m_n == 0 || !loaded.exists(key)) begin
+      loaded[key]   = new();
+      loaded[key].n = 0;
     end
+    if (loaded[key].n < N) begin
+      loaded[key].yi[loaded[key].n] = int'(dut.ld.i);
+      loaded[key].yq[loaded[key].n] = int'(dut.ld.q);
+    end
+    loaded[key].n++;
   endtask
 
   function automatic logic [64:0] out_word();
@@ -371,11 +553,10 @@ module tb_ff_top;
     return too_old != 0;
   endfunction
 
-  // Count a window as missing: a drop, or forgotten if its list was restarted.
+  // Count a window as missing: dropped, abandoned or forgotten by a restart.
   function automatic void miss(input int w);
     n_missing++;
     if (win_too_old(w)) n_missing_old++;
-    if (restarted_lists.exists(win_list(w))) n_forget_max++;
   endfunction
 
   task automatic resolve_window();
@@ -415,13 +596,6 @@ module tb_ff_top;
              got_inv,
              got_exp
              ));
-      // keep the loaded-value queue aligned
-      repeat (N) begin
-        if (y_i.size() > 0) begin
-          void'(y_i.pop_front());
-          void'(y_q.pop_front());
-        end
-      end
       return;
     end
     for (int j = 0; j < found; j++) miss(exp_w[j]);
@@ -431,6 +605,7 @@ module tb_ff_top;
     for (int j = 0; j <= found; j++) void'(exp_w.pop_front());
     n_delivered++;
     n_delivered_kind[got_kind]++;
+    if (keep_windows) keep_window();
     last_bin_cyc.push_back(cyc);
     if (want_first_lat) begin
       first_lat = cyc - last_pulse_cyc;
@@ -442,21 +617,37 @@ module tb_ff_top;
   // output against a double-precision DFT of those same values.
   task automatic check_loaded_and_sqnr(input int w);
     int yi, yq;
+    int kind, index, inv, start, ph, e, list, too_old;
     real rr, ri, sig, err, scale, sq;
-    if (y_i.size() < N) begin
-      fail("fewer loaded values than delivered windows");
+    string key;
+    void'(ffm_blk_win(w, kind, index, inv, start, ph, e, list, too_old));
+    key = win_key(list, kind, index);
+    if (!loaded.exists(key) || loaded[key].n != N) begin
+      fail($sformatf(
+           "window %0d delivered, its %0d values not seen whole on the load port",
+           w,
+           loaded.exists(
+               key
+           ) ? loaded[key].n : 0
+           ));
       return;
     end
     for (int n = 0; n < N; n++) begin
       ffm_blk_loaded(w, n, yi, yq);
-      if (yi != y_i[n] || yq != y_q[n]) begin
+      if (yi != loaded[key].yi[n] || yq != loaded[key].yq[n]) begin
         fail($sformatf(
-             "window %0d: loaded value %0d is %0d %0d, model %0d %0d", w, n, y_i[n], y_q[n], yi, yq
+             "window %0d: loaded value %0d is %0d %0d, model %0d %0d",
+             w,
+             n,
+             loaded[key].yi[n],
+             loaded[key].yq[n],
+             yi,
+             yq
              ));
         break;
       end
     end
-    for (int n = 0; n < N; n++) ffm_fft_put(0, n, y_i[n], y_q[n]);
+    for (int n = 0; n < N; n++) ffm_fft_put(0, n, loaded[key].yi[n], loaded[key].yq[n]);
     void'(ffm_fft_run(0, got_inv));
     sig   = 0.0;
     err   = 0.0;
@@ -479,9 +670,141 @@ module tb_ff_top;
     if (sq < sqnr_min) sqnr_min = sq;
     sqnr_sum += sq;
     sqnr_n++;
-    repeat (N) begin
-      void'(y_i.pop_front());
-      void'(y_q.pop_front());
+    loaded.delete(key);
+  endtask
+
+  // ---------------------------------------------------------------- abandon rule
+  // Properties of the abandon rule (specification, "Framing") on the block's own
+  // outputs and its framer's win_o, each window named by the clock-level model's list:
+  // every win_o as the model's; the first window of a pulse sent 3 clocks after it; its
+  // second (reference 1) within 566 clocks when the consumer takes every value; after
+  // the pulse at most the one window that was unloading leaves before the new pulse's
+  // first window, and nothing of an earlier pulse after it; sent minus delivered equals
+  // the abandon count.
+  longint p_pulse_cyc[int];
+  int p_refs[int];
+  bit p_ready[int];
+  longint p_first_sent[int];
+  longint p_ref1_sent[int];
+  bit p_dropped[int];  // a window of the list dropped before its reference 1 was sent
+  int p_latest = -1;
+  bit p_unl_valid = 1'b0;
+  int p_unl_list;
+  int p_unl_kind;
+  int p_unl_index;
+  int p_old_after = 0;
+  bit p_new_started = 1'b0;
+  longint n_sent_total = 0;
+  longint n_whole_total = 0;
+  int n_pulse_w[2] = '{0, 0};  // pulses without / with a sample presented in the pulse clock
+  int n_ref1_checked = 0;
+  int n_first_checked = 0;
+
+  function automatic void first_window_of(input int refs, output int kind, output int index);
+    kind  = refs >= 1 ? FFM_KIND_REF : FFM_KIND_PAY;
+    index = refs >= 2 ? 0 : 1;
+  endfunction
+
+  // The checks of a list once the next pulse has come (in clock t_next) or the test ends.
+  function automatic void close_list(input int list, input longint t_next);
+    longint t;
+    if (!p_pulse_cyc.exists(list)) return;
+    t = p_pulse_cyc[list];
+    // a list whose ring is short (a drop before reference 1) has no such guarantee
+    if (p_dropped.exists(list)) return;
+    if (t_next > t + 2) begin
+      n_first_checked++;
+      if (!p_first_sent.exists(list))
+        fail($sformatf("list %0d: its first window never sent", list));
+      else if (p_first_sent[list] != t + 3)
+        fail($sformatf(
+             "list %0d: first window sent %0d clocks after the pulse, not 3",
+             list,
+             p_first_sent[list] - t
+             ));
+    end
+    if (p_refs[list] >= 2 && p_ready[list] && t_next > t + 566) begin
+      n_ref1_checked++;
+      if (!p_ref1_sent.exists(list))
+        fail($sformatf("list %0d: reference 1 not sent, the consumer ready", list));
+      else if (p_ref1_sent[list] > t + 566)
+        fail($sformatf(
+             "list %0d: reference 1 sent %0d clocks after the pulse (at most 566)",
+             list,
+             p_ref1_sent[list] - t
+             ));
+    end
+  endfunction
+
+  task automatic after_pulse();
+    int list;
+    list = ffm_ctl_list();
+    close_list(p_latest, cyc);
+    p_pulse_cyc[list] = cyc;
+    p_refs[list] = ref_windows >= 2 ? 2 : int'(ref_windows);
+    p_ready[list] = 1'b1;
+    p_unl_valid = ffm_ctl_unloading(p_unl_list, p_unl_kind, p_unl_index) != 0;
+    p_old_after = 0;
+    p_new_started = 1'b0;
+    p_latest = list;
+    n_pulse_w[frame_cycle_now()==0?1 : 0]++;
+  endtask
+
+  task automatic abandon_props();
+    int m_list, m_kind, m_index, m_start, m_phase, m_valid, k, i;
+    m_valid = ffm_ctl_win_o(m_list, m_kind, m_index, m_start, m_phase);
+    if (m_valid != int'(dut.win.valid))
+      fail($sformatf("win_o %0d, the clock-level model %0d", dut.win.valid, m_valid));
+    else if (m_valid != 0) begin
+      if (int'(dut.win.meta.kind) != m_kind || int'(dut.win.meta.index) != m_index ||
+          int'(dut.win.start) != m_start || int'(dut.win.phase) != m_phase)
+        fail($sformatf(
+             "win_o kind %0d index %0d start %0d phase %0d, the model %0d %0d %0d %0d",
+             dut.win.meta.kind,
+             dut.win.meta.index,
+             dut.win.start,
+             dut.win.phase,
+             m_kind,
+             m_index,
+             m_start,
+             m_phase
+             ));
+      n_sent_total++;
+      if (p_refs.exists(m_list)) begin
+        first_window_of(p_refs[m_list], k, i);
+        if (m_kind == k && m_index == i && !p_first_sent.exists(m_list)) p_first_sent[m_list] = cyc;
+        if (m_kind == FFM_KIND_REF && m_index == 1) p_ref1_sent[m_list] = cyc;
+      end
+    end
+    if (out_valid && !out_ready && p_latest >= 0 && !p_ref1_sent.exists(p_latest))
+      p_ready[p_latest] = 1'b0;
+    if (ffm_ctl_event(1) != 0 && p_latest >= 0 && !p_ref1_sent.exists(p_latest))
+      p_dropped[p_latest] = 1'b1;
+    if (!(out_valid && out_ready)) return;
+    m_valid = ffm_ctl_out(m_list, m_kind, m_index, i, k);
+    if (out_last) n_whole_total++;
+    if (out_bin != 0 || p_latest < 0) return;
+    if (m_list != p_latest) begin
+      p_old_after++;
+      if (p_new_started || p_old_after > 1 || !p_unl_valid || m_list != p_unl_list ||
+          m_kind != p_unl_kind || m_index != p_unl_index)
+        fail($sformatf(
+             "window of list %0d kind %0d index %0d left after the pulse of list %0d, not the one unloading",
+             m_list,
+             m_kind,
+             m_index,
+             p_latest
+             ));
+    end else if (!p_new_started) begin
+      p_new_started = 1'b1;
+      first_window_of(p_refs[p_latest], k, i);
+      if (!p_dropped.exists(p_latest) && (int'(out_kind) != k || int'(out_index) != i))
+        fail($sformatf(
+             "list %0d: first window out kind %0d index %0d, not its first",
+             p_latest,
+             out_kind,
+             out_index
+             ));
     end
   endtask
 
@@ -550,33 +873,17 @@ module tb_ff_top;
     while (exp_w.size() > 0) miss(exp_w.pop_front());
   endtask
 
+  // Flags and counts are compared with the clock-level model in every clock (ctl_check);
+  // here the window-level reckoning: windows the block model computed and the block did
+  // not deliver are drops, abandoned or forgotten by a restart.
   task automatic check_counts(input string where);
-    int exp_drops_min;
-    int exp_drops_max;
-    exp_drops_min = n_missing - n_forget_max;
-    exp_drops_max = n_missing;
-    if (int'(overrun_cnt) != (exp_overrun > 255 ? 255 : exp_overrun) || overrun != (exp_overrun > 0))
-      fail($sformatf(
-           "%s: overrun %0d count %0d, expected %0d", where, overrun, overrun_cnt, exp_overrun));
-    if (int'(restart_cnt) != (exp_restart > 255 ? 255 : exp_restart) || restart != (exp_restart > 0))
-      fail($sformatf(
-           "%s: restart %0d count %0d, expected %0d", where, restart, restart_cnt, exp_restart));
-    if (int'(drop_cnt) < (exp_drops_min > 255 ? 255 : exp_drops_min) ||
-        int'(drop_cnt) > (exp_drops_max > 255 ? 255 : exp_drops_max) ||
-        drop != (drop_cnt != 0))
-      fail($sformatf(
-           "%s: drop %0d count %0d, expected %0d .. %0d (windows missing)",
-           where,
-           drop,
-           drop_cnt,
-           exp_drops_min,
-           exp_drops_max
-           ));
-    if (nocfo != exp_nocfo) fail($sformatf("%s: nocfo %0d, expected %0d", where, nocfo, exp_nocfo));
-    $display("%s: delivered %0d (ref %0d, payload %0d), missing %0d (too old %0d), drop_cnt %0d,",
-             where, n_delivered, n_delivered_kind[0], n_delivered_kind[1], n_missing,
-             n_missing_old, drop_cnt);
-    $display("  overrun_cnt %0d, restart_cnt %0d, nocfo %0d", overrun_cnt, restart_cnt, nocfo);
+    $display(
+        "%s: delivered %0d (ref %0d, payload %0d), missing %0d (too old when ready %0d), drop_cnt %0d, abandon_cnt %0d,",
+        where, n_delivered, n_delivered_kind[0], n_delivered_kind[1], n_missing, n_missing_old,
+        drop_cnt, abandon_cnt);
+    $display(
+        "  overrun_cnt %0d, restart_cnt %0d, nocfo %0d; model: %0d abandon events, %0d abandoned",
+        overrun_cnt, restart_cnt, nocfo, ffm_ctl_figure(0), ffm_ctl_figure(1));
   endtask
 
   function automatic int cfo_code(input real cycles_per_sample);
@@ -596,31 +903,35 @@ module tb_ff_top;
       fail("outputs not cleared by reset");
     repeat (ffm_rng_range(2, 5)) @(negedge clk);
     ffm_blk_reset();
+    ffm_ctl_reset();
     acc_q = {};
     have_last = 1'b0;
     n_accepted = 0;
     n_regular = 0;
     n_enabled = 0;
-    restarted_lists.delete();
     last_sc = -100;
     exp_w = {};
     n_model_windows = 0;
     stop_after_next = 1'b0;
-    exp_overrun = 0;
     exp_restart = 0;
-    exp_nocfo = 1'b0;
     n_missing = 0;
     n_missing_old = 0;
-    n_forget_max = 0;
     got_n = 0;
-    y_i = {};
-    y_q = {};
-    cur_y_i = {};
-    cur_y_q = {};
+    loaded.delete();
     hold_valid = 1'b0;
     want_first_lat = 1'b0;
     src_i = {};
     src_q = {};
+    p_pulse_cyc.delete();
+    p_refs.delete();
+    p_ready.delete();
+    p_first_sent.delete();
+    p_ref1_sent.delete();
+    p_dropped.delete();
+    p_latest = -1;
+    p_unl_valid = 1'b0;
+    n_sent_total = 0;
+    n_whole_total = 0;
     next_strobe = cyc + ffm_rng_range(1, 40);
     rst_n = 1'b1;
   endtask
@@ -723,34 +1034,49 @@ module tb_ff_top;
     if (gap_backlog_max > BUDGET) fail("backlog drained slower than one window every 6,144 clocks");
   endtask
 
-  // The engine kept busy: a new pulse (three windows in the ring) whenever the framer
-  // is idle, so a window always waits: the sustained window period.
+  // The engine kept busy: a new pulse (three windows in the ring) as soon as the earlier
+  // list's last window has begun to unload, so that a window always waits and nothing
+  // is abandoned; the pulse is timed from the clock-level model's state. The sustained
+  // window period, and the largest gap inside a backlog.
+  function automatic bit model_engine_drained();
+    for (int b = 0; b < 2; b++)
+    if (ffm_ctl_phase(b) != FFM_PH_EMPTY && ffm_ctl_phase(b) != FFM_PH_UNLOAD) return 1'b0;
+    return ffm_ctl_state() == FFM_ST_IDLE;
+  endfunction
+
   task automatic test_sustain();
     int lists;
     longint gap_max;
+    longint gap_backlog_max;
     real period;
     lists = 24;
     push_noise(2100, 200);
     push_ofdm(lists * 3 + 20, 12.0);
     wait (n_accepted > 2100);
     for (int l = 0; l < lists; l++) begin
-      // the framer's own state only times the stimulus
-      while (dut.framer_busy || n_accepted < 2100 + l * 40) @(negedge clk);
+      while (!model_engine_drained() || n_accepted < 2100 + l * 40) @(negedge clk);
       while (frame_cycle_now() != 1) @(negedge clk);
       pulse_now(1'b1, 1'b1, rand_cfo(), 2, 1, 1'(l % 2));
     end
     wait_quiet(64'd200_000);
     check_counts("sustain");
-    if (n_missing != 0 || drop_cnt != 0) fail("windows dropped with a ready consumer");
+    if (n_missing != 0 || drop_cnt != 0 || abandon_cnt != 0)
+      fail("windows dropped or abandoned with a ready consumer");
     gap_max = 0;
-    for (int j = 2; j < last_bin_cyc.size(); j++)
+    gap_backlog_max = 0;
+    for (int j = 2; j < last_bin_cyc.size(); j++) begin
       if (last_bin_cyc[j] - last_bin_cyc[j-1] > gap_max)
         gap_max = last_bin_cyc[j] - last_bin_cyc[j-1];
+      // windows j-1 and j of the same list (three a list): the engine's own rate
+      if (j % 3 != 0 && last_bin_cyc[j] - last_bin_cyc[j-1] > gap_backlog_max)
+        gap_backlog_max = last_bin_cyc[j] - last_bin_cyc[j-1];
+    end
     period = real'(last_bin_cyc[last_bin_cyc.size()-1] - last_bin_cyc[1]) /
         real'(last_bin_cyc.size() - 2);
     $display(
         "cp_len %0d: sustained, %0d windows: a window every %.1f clocks, largest gap %0d (target: %0d or better)",
         CP_LEN, last_bin_cyc.size(), period, gap_max, BUDGET);
+    $display("cp_len %0d: inside a backlog a window every <= %0d clocks", CP_LEN, gap_backlog_max);
     if (period > BUDGET || gap_max > BUDGET) fail("sustained window period over 6,144 clocks");
   endtask
 
@@ -890,12 +1216,571 @@ module tb_ff_top;
     if (n_missing != 0) fail("a window was missing after reset");
   endtask
 
+  // Pulse in frame cycle c (1 .. gap - 1) of accepted sample s, or for c = 0 in frame
+  // cycle 0 of sample s + 1: either refers to s (specification, "Interface").
+  task automatic pulse_at_cycle(input int s, input int c, input bit en, input bit cv,
+                                input int cfo_v, input int refs, input int count, input bit inv);
+    forever begin
+      @(negedge clk);
+      if (c > 0 && n_accepted == s + 1 && frame_cycle_now() == c) break;
+      if (c == 0 && n_accepted == s + 2 && frame_cycle_now() == 0) break;
+      if (n_accepted > s + 2 || (c > 0 && n_accepted == s + 2)) begin
+        fail($sformatf("pulse for sample %0d in its cycle %0d came too late", s, c));
+        break;
+      end
+    end
+    pulse_now(en, cv, cfo_v, refs, count, inv);
+  endtask
+
+  // Samples slower than one per clks_per_sample clocks: per frame of the model's
+  // generator a fixed gap (the shortest, the longest of 255, one between) or a gap
+  // drawn per sample, some frames with early strobes; the pulse in a random clock of
+  // its sample's gap. Every window against the model, none missing; a reset in
+  // operation between two frames.
+  task automatic test_gaps();
+    string names[$];
+    int lo[$];
+    int hi[$];
+    int total;
+    int b;
+    int n_pay;
+    int base;
+    int cfo_v;
+    int c;
+    int between;
+    string early_note;
+    string cycle_note;
+    read_cases("ff_top_gaps", names);
+    between = ffm_rng_range(PACE + 2, (PACE < 254 ? 254 : PACE + 40));
+    if (PACE == 16) begin
+      lo = {17, 255, between, 17, 17, 200};
+      hi = {17, 255, between, 255, 20, 255};
+    end else begin
+      lo = {PACE, PACE + 1, between, PACE, PACE, PACE};
+      hi = {PACE, PACE + 1, between, PACE + 40, PACE + 3, PACE};
+    end
+    push_noise(300, 8);
+    foreach (names[f]) begin
+      int g = f % lo.size();
+      n_pay = 2 + f % 3;
+      total = ffm_gen_frame(
+          ffm_seed(
+              names[f]
+          ),
+          30.0,
+          ffm_rng_uniform() * 7.0 - 3.5,
+          12.0,
+          ffm_rng_range(
+              100, 400
+          ),
+          n_pay,
+          1 + f % 3,
+          CP_LEN
+      );
+      if (total <= 0) fail("frame generator failed");
+      b = ffm_gen_boundary();
+      cfo_v = cfo_code(ffm_gen_cfo());
+      base = n_regular + src_i.size();
+      for (int n = 0; n < total; n++) begin
+        src_i.push_back(ffm_gen_i(n));
+        src_q.push_back(ffm_gen_q(n));
+      end
+      // the gap applies from the next strobe on (the queue before it is short)
+      gap_lo = lo[g];
+      gap_hi = hi[g];
+      early_rate = (f % 3 == 1) ? 20 : 0;
+      ready_pct = (f % 2 == 0) ? 100 : 70;
+      c = ffm_rng_range(0, lo[g] - 1);
+      early_note = early_rate > 0 ? " with early strobes" : "";
+      cycle_note = c == 0 ? " of the next sample" : "";
+      pulse_at_cycle(base + b + N + CP_LEN, c, 1'b1, 1'b1, cfo_v, 2, n_pay, 1'b0);
+      $display(
+          "frame %s: gaps %0d .. %0d clocks%s, pulse in cycle %0d%s, B at sample %0d, %0d payload symbols",
+          names[f], lo[g], hi[g], early_note, c, cycle_note, base + b, n_pay);
+      if (f == names.size() - 2) begin
+        repeat (ffm_rng_range(3000, 9000)) @(negedge clk);
+        check_counts("before reset");
+        reset_in_operation();
+        push_noise(300, 8);
+        $display("reset in operation");
+      end else begin
+        wait_quiet(64'(n_pay + 4) * SYM * hi[g] + 40000);
+        check_counts($sformatf("after frame %s", names[f]));
+        if (n_missing != 0) fail("a window of a frame was not delivered");
+      end
+    end
+    wait_quiet(64'd20 * SYM * 255);
+    check_counts("end");
+    if (n_missing != 0) fail("a window of a frame was not delivered");
+    early_rate = 0;
+    gap_lo = 0;
+    gap_hi = 0;
+  endtask
+
+  // Boundary errors: the pulse placed from the frame's truth with a forced error tau (a
+  // late boundary has tau > 0), the offset from the truth. Every window against the
+  // model; the payload bins, divided by the transmitted gain, the true channel and the
+  // window's known shift tau - b from the symbol (specification, "Interface", Phase of
+  // the bins), give QPSK decisions that must be error-free for every tau from -8 to +8;
+  // the taus of the case list beyond that are measured and printed.
+  localparam real BOUNDARY_BACKOFF_DB = 14.0;
+  task automatic test_timing();
+    string names[$];
+    int covered[int];
+    int taus[$];
+    int n_pay;
+    int total;
+    int truth_b;
+    int base;
+    int cfo_v;
+    int b_off;
+    real f_true;
+    real f_est;
+    real amp;
+    real gain;
+    read_cases("ff_top_timing", names);
+    b_off = ffm_backoff(CP_LEN, CP_BACKOFF);
+    amp = 2048.0 * (10.0 ** (-BOUNDARY_BACKOFF_DB / 20.0));
+    // rotator's 8, the DFT's 512 and the generator's normalization 1 / sqrt(2 x 511)
+    gain = 8.0 * amp * real'(N) / $sqrt(2.0 * real'(N - 1));
+    keep_windows = 1'b1;
+    push_noise(300, 8);
+    foreach (names[f]) begin
+      int tau;
+      int dec;
+      int errs;
+      real evm_sum;
+      real evm_db;
+      string verdict;
+      if ($sscanf(names[f], "ff_tau_%d", tau) != 1) begin
+        fail($sformatf("case %s names no boundary error", names[f]));
+        continue;
+      end
+      n_pay = 3;
+      total = ffm_gen_frame(
+          ffm_seed(
+              names[f]
+          ),
+          30.0,
+          ffm_rng_uniform() * 7.0 - 3.5,
+          BOUNDARY_BACKOFF_DB,
+          ffm_rng_range(
+              200, 400
+          ),
+          n_pay,
+          1 + f % 3,
+          CP_LEN
+      );
+      if (total <= 0) fail("frame generator failed");
+      truth_b = ffm_gen_boundary();
+      f_true = ffm_gen_cfo();
+      cfo_v = cfo_code(f_true);
+      f_est = real'(cfo_v) / 33554432.0;
+      base = n_regular + src_i.size();
+      for (int n = 0; n < total; n++) begin
+        src_i.push_back(ffm_gen_i(n));
+        src_q.push_back(ffm_gen_q(n));
+      end
+      kept = {};
+      ready_pct = (f % 2 == 0) ? 100 : 80;
+      pulse_at(base + truth_b + tau + N + CP_LEN, 1'b1, 1'b1, cfo_v, 2, n_pay, 1'b0);
+      wait_quiet(64'(n_pay + 4) * SYM * PACE + 40000);
+      check_counts($sformatf("after frame %s", names[f]));
+      if (n_missing != 0) fail("a window of a frame was not delivered");
+      // score the payload windows
+      dec = 0;
+      errs = 0;
+      evm_sum = 0.0;
+      foreach (kept[w]) begin
+        kept_win_c kw = kept[w];
+        longint o;
+        real scale;
+        if (kw.kind != FFM_KIND_PAY) continue;
+        o = ffm_win_offset(FFM_KIND_PAY, longint'(kw.index), CP_LEN, CP_BACKOFF);
+        scale = real'(longint'(1) << kw.exponent);
+        for (int k = 1; k < N; k++) begin
+          real h_re, h_im, ph, g_re, g_im, y_re, y_im, gg, z_re, z_im, x_re, x_im;
+          int sym;
+          ffm_gen_chan(k, h_re, h_im);
+          ph = 2.0 * 3.14159265358979323846 * (real'(k) * real'(tau - b_off) / real'(N) +
+                                               f_true * real'(truth_b + tau) +
+                                               (f_true - f_est) * (real'(o) + 255.5));
+          g_re = gain * (h_re * $cos(ph) - h_im * $sin(ph));
+          g_im = gain * (h_re * $sin(ph) + h_im * $cos(ph));
+          y_re = real'(kw.re[k]) * scale;
+          y_im = real'(kw.im[k]) * scale;
+          gg = g_re * g_re + g_im * g_im;
+          z_re = (y_re * g_re + y_im * g_im) / gg;
+          z_im = (y_im * g_re - y_re * g_im) / gg;
+          sym = ffm_gen_qpsk(kw.index, k);
+          x_re = sym[0] ? -1.0 : 1.0;
+          x_im = sym[1] ? -1.0 : 1.0;
+          dec++;
+          if ((z_re < 0.0) != (x_re < 0.0) || (z_im < 0.0) != (x_im < 0.0)) errs++;
+          evm_sum += ((z_re - x_re) ** 2 + (z_im - x_im) ** 2) / 2.0;
+        end
+      end
+      evm_db = dec > 0 ? 10.0 * $log10(evm_sum / real'(dec) + 1e-30) : 0.0;
+      if (tau >= -8 && tau <= 8) begin
+        covered[tau] = 1;
+        verdict = (errs == 0 && dec == n_pay * (N - 1)) ? "error-free, as required" : "FAILED";
+        if (dec != n_pay * (N - 1))
+          fail($sformatf("tau %0d: %0d decisions, %0d due", tau, dec, n_pay * (N - 1)));
+        if (errs != 0) fail($sformatf("tau %0d: %0d QPSK decision errors", tau, errs));
+      end else begin
+        verdict = "measured only";
+      end
+      $display(
+          "boundary error tau %0d samples (window %0d from the symbol): %0d decisions, %0d errors, EVM %.1f dB: %s",
+          tau, tau - b_off, dec, errs, evm_db, verdict);
+      if (f == names.size() / 2) begin
+        // reset in operation with the next frame's windows in the engine is not scored:
+        // it runs between two frames, the block empty afterwards
+        repeat (ffm_rng_range(100, 3000)) @(negedge clk);
+        reset_in_operation();
+        push_noise(2100, 8);
+        $display("reset in operation");
+      end
+    end
+    for (int t = -8; t <= 8; t++)
+      if (!covered.exists(t)) fail($sformatf("boundary error %0d not in the case list", t));
+    keep_windows = 1'b0;
+    kept = {};
+  endtask
+
+  // The payload index wraps at 2^16 (sym_count_i = 0) and a list of sym_count_i = 65535
+  // ends at 65535. Reaching index 65536 takes 65,536 symbols of real time (about 5e8
+  // clocks); the bench jumps instead: at cp_len = 0, 65,408 windows are 511 x 2^16
+  // samples, so after them every sample index, ring address and window start is the
+  // same, and with cfo a multiple of 512 so is every phase; only the payload number
+  // has moved on by 65,408. The bench moves the framer's payload number and the
+  // model's list by that many windows in one clock (a jump in time), the model keeps
+  // the true distance of every sample from B, and every window that follows is
+  // checked against it.
+  localparam int WRAP_JUMP = 65408;
+  localparam int WRAP_AT = 120;  // payload window pending at the jump: 120 + 65,408 = 65,528
+  task automatic test_wrap();
+    int s0;
+    int cfo_v;
+    int labels  [$];
+    int n_zero;
+    int w_first;
+    if (CP_LEN != 0) begin
+      fail("the wrap test needs cp_len = 0");
+      return;
+    end
+    keep_windows = 1'b1;
+    for (int pass = 0; pass < 2; pass++) begin
+      int count;
+      int after;
+      count = pass == 0 ? 0 : 65535;
+      cfo_v = 512 * ffm_rng_range(-448, 448);
+      kept = {};
+      s0 = n_regular + src_i.size() + 2100 + 1;
+      push_noise(2100, 200);
+      push_ofdm(WRAP_AT + 40, 12.0);
+      w_first = ffm_blk_windows();
+      pulse_at(s0, 1'b1, 1'b1, cfo_v, 2, count, 1'b0);
+      // the framer sends payload WRAP_AT - 1, then waits a symbol for WRAP_AT
+      while (!(dut.win.valid && dut.win.meta.kind == FF_KIND_PAY &&
+               int'(dut.win.meta.index) == WRAP_AT - 1))
+      @(negedge clk);
+      repeat (200) @(negedge clk);
+      if (int'(dut.u_framer.nw_index_q) != WRAP_AT ||
+          ffm_blk_windows() - w_first != 2 + WRAP_AT - 1)
+        fail($sformatf(
+             "before the jump: framer pending %0d, model windows of the list %0d",
+             dut.u_framer.nw_index_q,
+             ffm_blk_windows() - w_first
+             ));
+      if (ffm_blk_skip(longint'(WRAP_JUMP)) != 1 || ffm_ctl_skip(longint'(WRAP_JUMP)) != 1)
+        fail("the model refused the jump");
+      force dut.u_framer.nw_index_q = IDX_W'(WRAP_AT + WRAP_JUMP);
+      @(negedge clk);
+      release dut.u_framer.nw_index_q;
+      $display("pass %0d: sym_count_i %0d, cfo %0d: payload %0d pending, moved on to %0d", pass,
+               count, cfo_v, WRAP_AT, (WRAP_AT + WRAP_JUMP) % 65536);
+      // pass 0: windows 65528 .. 65535, 0 .. 8, then enable_i falls; pass 1: the list ends
+      after = pass == 0 ? 17 : 8;
+      while (kept.size() < 2 + WRAP_AT - 1 + after && cyc < 64'd50_000_000) @(negedge clk);
+      if (pass == 0) begin
+        enable = 1'b0;
+        stop_after_next = 1'b1;
+      end
+      wait_quiet(64'd200_000);
+      enable = 1'b1;
+      check_counts($sformatf("wrap pass %0d", pass));
+      if (n_missing != 0 || drop_cnt != 0) fail("windows missing with a ready consumer");
+      labels = {};
+      foreach (kept[w]) if (kept[w].kind == FFM_KIND_PAY) labels.push_back(kept[w].index);
+      for (int j = 1; j < labels.size(); j++)
+      if (labels[j] != ((labels[j-1] == WRAP_AT - 1) ? (WRAP_AT + WRAP_JUMP) % 65536 :
+                          (labels[j-1] + 1) % 65536))
+        fail($sformatf("payload %0d followed by %0d", labels[j-1], labels[j]));
+      n_zero = 0;
+      foreach (labels[j]) if (labels[j] == 0) n_zero++;
+      $display("pass %0d: %0d payload windows, the last %0d, index 0 seen %0d times", pass,
+               labels.size(), labels.size() > 0 ? labels[labels.size()-1] : -1, n_zero);
+      if (pass == 0 && (n_zero != 1 || labels.size() < WRAP_AT - 1 + 17))
+        fail("sym_count_i = 0: the payload index did not wrap from 65535 to 0");
+      if (pass == 1 && (labels.size() == 0 || labels[labels.size()-1] != 65535 || n_zero != 0))
+        fail("sym_count_i = 65535: the list did not end with payload 65535");
+    end
+    // reset in operation while a list runs, then a short list
+    push_ofdm(8, 12.0);
+    pulse_at(n_regular + src_i.size() - 4 * N, 1'b1, 1'b1, rand_cfo(), 2, 0, 1'b0);
+    repeat (30000) @(negedge clk);
+    reset_in_operation();
+    s0 = n_regular + src_i.size() + 2100 + 1;
+    push_noise(2100, 100);
+    push_ofdm(3, 12.0);
+    pulse_at(s0, 1'b1, 1'b1, rand_cfo(), 2, 1, 1'b0);
+    wait_quiet(64'd100_000);
+    check_counts("after reset in operation");
+    if (n_missing != 0) fail("a window was missing after reset");
+    keep_windows = 1'b0;
+    kept = {};
+  endtask
+
+  // A pulse in every state of the block against the clock-level model (specification,
+  // "Framing", the abandon rule): each target is a state of the framer and the two
+  // buffers, reached by waiting for it in the model's state and pulsing in that clock;
+  // consumer ready, slow or stalled. Every clock as the model (windows, values, flags,
+  // counts), the properties of abandon_props, the model's cover points, then the
+  // counts saturating, clr_i in an abandon clock and a reset in operation.
+  localparam int N_TARGETS = 21;
+  localparam string TARGET_NAME[N_TARGETS] = '{
+      "idle",
+      "a window in the loader, the buffers empty",
+      "loading, the other buffer transforming",
+      "a buffer full, the framer settling",
+      "full, the other buffer transforming",
+      "transforming, the framer waiting",
+      "transforming, the framer idle",
+      "done, its first unload read in the pulse clock",
+      "done behind a stalled unload",
+      "unloading, the other buffer transforming",
+      "unloading, the other buffer loading",
+      "unloading alone",
+      "bin 511 taken in the abandon clock",
+      "stalled consumer, both buffers busy",
+      "waiting, the engine empty",
+      "two pulses in consecutive clocks",
+      "loading and transforming, a sample presented in the pulse clock",
+      "full and transforming, a sample presented in the pulse clock",
+      "the last value of a load in the pulse clock",
+      "the last clock of a transform",
+      "bin 511 handed over in the pulse clock, the next window done"
+  };
+  int target_hits[N_TARGETS];
+
+  function automatic bit model_has(input int ph);
+    return ffm_ctl_phase(0) == ph || ffm_ctl_phase(1) == ph;
+  endfunction
+
+  function automatic bit target_now(input int tgt);
+    int st;
+    bit stalled;
+    st = ffm_ctl_state();
+    stalled = cyc < stall_until;
+    case (tgt)
+      0: return st == FFM_ST_IDLE && !ffm_ctl_active();
+      1:
+      return st == FFM_ST_LOAD && ffm_ctl_phase(
+          0
+      ) == FFM_PH_EMPTY && ffm_ctl_phase(
+          1
+      ) == FFM_PH_EMPTY;
+      2: return st == FFM_ST_LOAD && model_has(FFM_PH_LOAD) && model_has(FFM_PH_XFORM);
+      3: return st == FFM_ST_SETTLE && model_has(FFM_PH_FULL);
+      4: return model_has(FFM_PH_FULL) && model_has(FFM_PH_XFORM);
+      5: return st == FFM_ST_WAIT && model_has(FFM_PH_XFORM) && model_has(FFM_PH_EMPTY);
+      6: return st == FFM_ST_IDLE && model_has(FFM_PH_XFORM) && model_has(FFM_PH_EMPTY);
+      7: return ffm_ctl_phase(ffm_ctl_pointer(2)) == FFM_PH_DONE && !stalled;
+      8: return stalled && model_has(FFM_PH_DONE) && model_has(FFM_PH_UNLOAD);
+      9: return !stalled && model_has(FFM_PH_UNLOAD) && model_has(FFM_PH_XFORM);
+      10: return !stalled && model_has(FFM_PH_UNLOAD) && model_has(FFM_PH_LOAD);
+      11:
+      return !stalled && model_has(FFM_PH_UNLOAD) && model_has(FFM_PH_EMPTY) && st != FFM_ST_LOAD;
+      12: begin
+        for (int b = 0; b < 2; b++)
+        if (ffm_ctl_phase(
+                b
+            ) == FFM_PH_UNLOAD && ffm_ctl_taken(
+                b
+            ) == N - 2 && !stalled && ready_pct == 100)
+          return 1'b1;
+        return 1'b0;
+      end
+      13:
+      return stalled && model_has(
+          FFM_PH_UNLOAD
+      ) && (model_has(
+          FFM_PH_XFORM
+      ) || model_has(
+          FFM_PH_DONE
+      ));
+      14:
+      return st == FFM_ST_WAIT && ffm_ctl_phase(
+          0
+      ) == FFM_PH_EMPTY && ffm_ctl_phase(
+          1
+      ) == FFM_PH_EMPTY;
+      15: return model_has(FFM_PH_XFORM) || model_has(FFM_PH_LOAD);
+      16: return st == FFM_ST_LOAD && model_has(FFM_PH_XFORM) && frame_cycle_now() == 0;
+      17: return model_has(FFM_PH_FULL) && model_has(FFM_PH_XFORM) && frame_cycle_now() == 0;
+      18: begin
+        int l, k, i, n;
+        return st == FFM_ST_LOAD && ffm_ctl_ld(l, k, i, n) != 0 && n == N - 1;
+      end
+      19: return ffm_ctl_xform_last(0) != 0 || ffm_ctl_xform_last(1) != 0;
+      20: return model_has(FFM_PH_UNLOAD) && model_has(FFM_PH_DONE) && ffm_ctl_handover() == N - 1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // A target of the saturation and reset phases, on the list already running.
+  task automatic wait_target(input int tgt);
+    longint deadline;
+    deadline = cyc + 100000;
+    while (!target_now(tgt) && cyc < deadline) @(negedge clk);
+    if (!target_now(tgt)) fail($sformatf("target \"%s\" not reached", TARGET_NAME[tgt]));
+  endtask
+
+  task automatic abandon_pulse();
+    int refs;
+    refs = ffm_rng_range(0, 9) < 8 ? 2 : ffm_rng_range(0, 1);
+    pulse_now(1'b1, 1'(ffm_rng_range(0, 9) != 0), rand_cfo(), refs, ffm_rng_range(1, 4),
+              1'(ffm_rng_range(0, 3) == 0));
+  endtask
+
+  task automatic test_abandon();
+    int rounds;
+    int misses;
+    longint deadline;
+    bit hit;
+    rounds = 4;
+    misses = 0;
+    push_noise(2100, 200);
+    push_ofdm(30, 12.0);
+    wait (n_accepted > 2100);
+    foreach (target_hits[t]) target_hits[t] = 0;
+    for (int r = 0; r < rounds; r++) begin
+      for (int tgt = 0; tgt < N_TARGETS; tgt++) begin
+        hit = 1'b0;
+        for (int attempt = 0; attempt < 4 && !hit; attempt++) begin
+          if (src_i.size() < 20 * SYM) push_ofdm(30, 12.0);
+          ready_pct = 100;
+          // something to abandon: a list with real-time payload behind its backlog
+          if (tgt != 0 && !ffm_ctl_active()) begin
+            @(negedge clk);
+            pulse_now(1'b1, 1'b1, rand_cfo(), 2, ffm_rng_range(3, 5), 1'b0);
+          end
+          if (tgt == 10) begin
+            // a pulse while a window unloads alone: its first window loads beside it
+            deadline = cyc + 60000;
+            while (!(model_has(
+                FFM_PH_UNLOAD
+            ) && model_has(
+                FFM_PH_EMPTY
+            ) && ffm_ctl_state() != FFM_ST_LOAD) && cyc < deadline)
+            @(negedge clk);
+            abandon_pulse();
+          end
+          // a slow consumer: the next window is done before the previous one is out
+          if (tgt == 20) ready_pct = 8;
+          if (tgt == 8 || tgt == 13) begin
+            // stall the consumer once a window is unloading
+            deadline = cyc + 60000;
+            while (!model_has(FFM_PH_UNLOAD) && cyc < deadline) @(negedge clk);
+            stall_until = cyc + ffm_rng_range(2000, 30000);
+          end
+          deadline = cyc + 60000;
+          forever begin
+            @(negedge clk);
+            if (target_now(tgt)) begin
+              hit = 1'b1;
+              break;
+            end
+            if (cyc >= deadline) break;
+          end
+          if (!hit) continue;
+          abandon_pulse();
+          if (tgt == 15) abandon_pulse();
+          target_hits[tgt]++;
+          // let the new list run a while before the next target
+          repeat (ffm_rng_range(0, 3000)) @(negedge clk);
+        end
+        if (!hit) misses++;
+      end
+    end
+    stall_until = 0;
+    ready_pct   = 100;
+    wait_quiet(64'd400_000);
+    close_list(p_latest, cyc + 100000);
+    check_counts("abandon");
+    foreach (target_hits[t]) $display("target %s: %0d pulses", TARGET_NAME[t], target_hits[t]);
+    for (int c = 0; c < FFM_COV_N; c++) $display("model cover point %0d: %0d", c, ffm_ctl_cover(c));
+    $display(
+        "pulses without / with a sample in the pulse clock: %0d / %0d; first windows checked %0d, reference 1 latencies %0d",
+        n_pulse_w[0], n_pulse_w[1], n_first_checked, n_ref1_checked);
+    $display("windows sent %0d, delivered whole %0d, abandon_cnt %0d", n_sent_total, n_whole_total,
+             abandon_cnt);
+    foreach (target_hits[t])
+      if (target_hits[t] < rounds)
+        fail($sformatf(
+             "target \"%s\" reached %0d times of %0d", TARGET_NAME[t], target_hits[t], rounds));
+    for (int c = 0; c < FFM_COV_N; c++)
+      if (ffm_ctl_cover(c) == 0) fail($sformatf("model cover point %0d not reached", c));
+    if (n_pulse_w[0] == 0 || n_pulse_w[1] == 0) fail("pulse clocks with and without a sample");
+    if (abandon_cnt == 255) fail("abandon count saturated before the invariant was checked");
+    if (n_sent_total - n_whole_total != longint'(abandon_cnt))
+      fail($sformatf(
+           "%0d windows sent, %0d delivered whole: %0d abandoned, abandon_cnt %0d",
+           n_sent_total,
+           n_whole_total,
+           n_sent_total - n_whole_total,
+           abandon_cnt
+           ));
+    // counts saturating: a pulse every 600 to 900 clocks finds a load and a transform
+    $display("counts to saturation from clock %0d", cyc);
+    while ((abandon_cnt < 255 || restart_cnt < 255) && cyc < 64'd40_000_000) begin
+      if (src_i.size() < 20 * SYM) push_ofdm(30, 12.0);
+      abandon_pulse();
+      repeat (ffm_rng_range(600, 900)) @(negedge clk);
+    end
+    // clr_i in the abandon clock keeps that event: its count is the n of this pulse
+    $display("counts saturated at clock %0d: abandon_cnt %0d, restart_cnt %0d", cyc, abandon_cnt,
+             restart_cnt);
+    wait_target(2);
+    pulse_now(1'b1, 1'b1, rand_cfo(), 2, 2, 1'b0);
+    clr = 1'b1;
+    @(negedge clk);
+    clr = 1'b0;
+    repeat (3) @(negedge clk);
+    $display(
+        "clr_i in the abandon clock of a pulse found loading and transforming: abandon_cnt %0d, restart_cnt %0d",
+        abandon_cnt, restart_cnt);
+    if (abandon_cnt != 2 || restart_cnt != 1) fail("clr_i in the abandon clock lost its event");
+    // reset in operation with both buffers busy, then a list again
+    wait_target(4);
+    reset_in_operation();
+    push_noise(2100, 100);
+    push_ofdm(6, 12.0);
+    pulse_at(n_regular + 2100 + SYM + CP_LEN, 1'b1, 1'b1, rand_cfo(), 2, 2, 1'b0);
+    wait_quiet(64'd200_000);
+    check_counts("after reset in operation");
+    if (n_missing != 0 || abandon_cnt != 0) fail("windows missing or abandoned after reset");
+    if (misses > 0) $display("%0d targets missed an attempt", misses);
+  endtask
+
   initial begin
     string names[$];
     if (!$value$plusargs("test=%s", test_name)) test_name = "frames";
     read_cases({"ff_top_", test_name}, names);
     ffm_rng_seed(ffm_seed(names[0]));
     ffm_blk_config(PACE, CP_LEN, CP_BACKOFF);
+    ffm_ctl_config(PACE, CP_LEN, CP_BACKOFF);
     $display("test %s, seed name %s, cp_len %0d, cp_backoff %0d (back-off b = %0d)", test_name,
              names[0], CP_LEN, CP_BACKOFF, ffm_backoff(CP_LEN, CP_BACKOFF));
     rst_n = 1'b0;
@@ -919,9 +1804,16 @@ module tb_ff_top;
       "stall": test_stall();
       "sqnr": test_sqnr();
       "corners": test_corners();
+      "gaps": test_gaps();
+      "timing": test_timing();
+      "wrap": test_wrap();
+      "abandon": test_abandon();
       default: fail({"unknown test ", test_name});
     endcase
-    $display("clocks %0d, windows delivered %0d, restarts %0d", cyc, n_delivered, n_restarts_total);
+    $display(
+        "clocks %0d, windows delivered %0d, restarts %0d; %0d output values checked clock by clock",
+        cyc, n_delivered, n_restarts_total, n_ctl_values);
+    if (n_ctl_values == 0) fail("no output value compared with the clock-level model");
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "errors");

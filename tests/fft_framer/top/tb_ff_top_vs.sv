@@ -111,9 +111,11 @@ module tb_ff_top_vs
   logic                               ff_restart;
   logic                               ff_drop;
   logic                               ff_nocfo;
+  logic                               ff_abandon;
   logic        [   ff_pkg::CNT_W-1:0] overrun_cnt;
   logic        [   ff_pkg::CNT_W-1:0] restart_cnt;
   logic        [   ff_pkg::CNT_W-1:0] drop_cnt;
+  logic        [   ff_pkg::CNT_W-1:0] abandon_cnt;
   logic                               ff_busy;
   logic        [   ff_pkg::IDX_W-1:0] sym_count;
 
@@ -168,9 +170,11 @@ module tb_ff_top_vs
       .restart_o    (ff_restart),
       .drop_o       (ff_drop),
       .nocfo_o      (ff_nocfo),
+      .abandon_o    (ff_abandon),
       .overrun_cnt_o(overrun_cnt),
       .restart_cnt_o(restart_cnt),
       .drop_cnt_o   (drop_cnt),
+      .abandon_cnt_o(abandon_cnt),
       .busy_o       (ff_busy)
   );
 
@@ -574,13 +578,15 @@ module tb_ff_top_vs
            model_b,
            model_cfo
            ));
-    if (ff_restart || ff_nocfo || ff_overrun || int'(drop_cnt) != drops0)
+    if (ff_restart || ff_nocfo || ff_overrun || ff_abandon || abandon_cnt != 0 ||
+        int'(drop_cnt) != drops0)
       fail($sformatf(
-           "%s: framer flags restart %b nocfo %b overrun %b, drops %0d",
+           "%s: framer flags restart %b nocfo %b overrun %b abandon %b, drops %0d",
            name,
            ff_restart,
            ff_nocfo,
            ff_overrun,
+           ff_abandon,
            int'(drop_cnt) - drops0
            ));
     if (windows.size() != 2 + n_payload)

@@ -1,7 +1,8 @@
 // Unit bench of the derotator ff_derot against the fft_framer reference model (fft_framer
 // specification, "Rotator", "Derotator"): random samples and phases, both rails, all
-// quadrants, phases on the table's rounding boundaries, back to back and with gaps; every
-// output exact, latency exactly DEROT_LAT, last_o, flags and meta carried; reset in operation.
+// quadrants, rounding boundaries, back to back and with gaps; every output exact, latency
+// exactly DEROT_LAT, last_o, meta; abandons flushing the pipeline (nothing that entered in
+// the abandon clock or the three before comes out); reset in operation.
 
 module tb_ff_derot;
   import ff_pkg::*;
@@ -18,6 +19,7 @@ module tb_ff_derot;
   ff_rot_t rot;
   ff_ld_t  ld;
   logic    last;
+  logic    abandon;
 
   ff_derot #(
       .CFG  (FF_CFG_DEFAULT),
@@ -27,11 +29,14 @@ module tb_ff_derot;
       .clk   (clk),
       .rst_n (rst_n),
       .rot_i (rot),
+      .abandon_i(abandon),
       .ld_o  (ld),
       .last_o(last)
   );
 
   ff_rot_t sent[DEROT_LAT+1];  // inputs of the last DEROT_LAT + 1 clocks, newest first
+  bit ab_hist[DEROT_LAT];  // abandon_i of the last DEROT_LAT clocks, newest first
+  int unsigned flushed;
   int unsigned errors;
   int unsigned checked;
   int unsigned win_n;  // position in the window of the next sample
@@ -64,17 +69,28 @@ module tb_ff_derot;
     return ffm_rng_range(0, int'(PH_MOD) - 1);
   endfunction
 
-  task automatic check_output();
+  // in_abandon: this clock is an abandon clock (its ld_o is not taken: not checked)
+  task automatic check_output(input bit in_abandon);
     ff_rot_t src;
+    bit gone;
     int yi;
     int yq;
-    src = sent[DEROT_LAT-1];
-    if (ld.valid != src.valid) begin
-      fail($sformatf("ld_o valid %0b, expected %0b (latency DEROT_LAT)", ld.valid, src.valid));
+    src  = sent[DEROT_LAT-1];
+    gone = 1'b0;
+    for (int k = 0; k < int'(DEROT_LAT); k++) gone |= ab_hist[k];
+    if (in_abandon) return;
+    if (src.valid && gone) flushed++;
+    if (ld.valid != (src.valid && !gone)) begin
+      fail($sformatf(
+           "ld_o valid %0b, expected %0b (latency DEROT_LAT, flushed by an abandon %0b)",
+           ld.valid,
+           src.valid && !gone,
+           gone
+           ));
       return;
     end
     if (last != (ld.valid && ld.last)) fail("last_o differs from ld_o.valid && ld_o.last");
-    if (!src.valid) return;
+    if (!src.valid || gone) return;
     ffm_rotate(int'(src.i), int'(src.q), int'(src.phase), yi, yq);
     checked++;
     if (int'(ld.i) != yi || int'(ld.q) != yq || ld.first != src.first || ld.last != src.last ||
@@ -102,7 +118,11 @@ module tb_ff_derot;
     int unsigned next_reset;
     int ph;
     int cfo;
-    errors = 0;
+    bit ab_now;
+    errors  = 0;
+    flushed = 0;
+    abandon = 1'b0;
+    foreach (ab_hist[k]) ab_hist[k] = 1'b0;
     checked = 0;
     cycle = 0;
     win_n = 0;
@@ -121,7 +141,10 @@ module tb_ff_derot;
     for (int unsigned t = 0; t < NUM_CLOCKS; t++) begin
       @(negedge clk);
       cycle++;
-      check_output();
+      // abandons: single, and in consecutive clocks
+      ab_now = (t / 20000 % 2 == 1) &&
+          (ffm_rng_range(0, 299) == 0 || (abandon && ffm_rng_range(0, 3) == 0));
+      check_output(ab_now);
       // reset in operation, asserted between edges, with samples in the pipeline
       if (next_reset < RESETS && t == reset_at[next_reset]) begin
         next_reset++;
@@ -133,11 +156,16 @@ module tb_ff_derot;
         rst_n = 1'b1;
         win_n = 0;
         for (int k = 0; k <= int'(DEROT_LAT); k++) sent[k] = '0;
+        foreach (ab_hist[k]) ab_hist[k] = 1'b0;
         rot = '0;
+        abandon = 1'b0;
         continue;
       end
       if (t % 20000 == 0) mode = t / 20000 % 4;
       for (int k = int'(DEROT_LAT); k > 0; k--) sent[k] = sent[k-1];
+      for (int k = int'(DEROT_LAT) - 1; k > 0; k--) ab_hist[k] = ab_hist[k-1];
+      ab_hist[0] = ab_now;
+      abandon = ab_now;
       rot = '0;
       // modes: back to back with a stepped phase, gaps, one in 16, random phases
       case (mode)
@@ -161,10 +189,14 @@ module tb_ff_derot;
         rot.meta.inverse = ffm_rng_range(0, 1) != 0;
       end
       sent[0] = rot;
+      // the loader's next window after an abandon starts with its first value
+      if (ab_now) win_n = 0;
     end
-    $display("checked %0d samples over %0d clocks, %0d resets in operation, %0d errors", checked,
-             NUM_CLOCKS, RESETS, errors);
+    $display(
+        "checked %0d samples over %0d clocks, %0d flushed by abandons, %0d resets in operation, %0d errors",
+        checked, NUM_CLOCKS, flushed, RESETS, errors);
     if (checked < NUM_CLOCKS / 3) fail("too few samples checked");
+    if (flushed < 100) fail("too few samples flushed by an abandon");
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "errors");

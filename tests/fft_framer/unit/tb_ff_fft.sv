@@ -1,8 +1,8 @@
 // Unit bench of the transform engine ff_fft against the fft_framer reference model
-// (fft_framer specification, "The transform engine", "Bit-true arithmetic"): every bin,
-// exponent and meta of every window exact; impulses, tones, random, extreme and tiny
-// inputs, forward and inverse; SQNR against double precision; loads with gaps,
-// consumers ready, random, slow and stalled; reset in operation; throughput.
+// (specification, "The transform engine", "Bit-true arithmetic"): every bin, exponent and
+// meta exact; impulses, tones, random, extreme, tiny inputs, forward and inverse; SQNR;
+// load gaps, consumers ready, random, slow, stalled; reset in operation; throughput; and
+// abandons in every buffer phase, every clock against the model of the engine's control.
 
 module tb_ff_fft;
   import ff_pkg::*;
@@ -54,15 +54,18 @@ module tb_ff_fft;
     int     kind;
     int     index;
     group_e group;
+    int     load;     // load number since the abandon phase's reset
   } job_t;
 
-  logic     clk;
-  logic     rst_n;
-  ff_ld_t   ld;
-  logic     ld_ready;
-  ff_fout_t fout;
-  logic     fout_ready;
-  logic     idle;
+  logic           clk;
+  logic           rst_n;
+  ff_ld_t         ld;
+  logic           ld_ready;
+  ff_fout_t       fout;
+  logic           fout_ready;
+  logic           idle;
+  logic           abandon;
+  logic     [1:0] abandon_bufs;
 
   ff_fft #(
       .CFG       (FF_CFG_DEFAULT),
@@ -71,13 +74,15 @@ module tb_ff_fft;
       .BANK_REQ_T(ff_bank_req_t),
       .BANK_RSP_T(ff_bank_rsp_t)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ld_i        (ld),
-      .ld_ready_o  (ld_ready),
-      .fout_o      (fout),
-      .fout_ready_i(fout_ready),
-      .idle_o      (idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ld_i          (ld),
+      .ld_ready_o    (ld_ready),
+      .fout_o        (fout),
+      .fout_ready_i  (fout_ready),
+      .idle_o        (idle),
+      .abandon_i     (abandon),
+      .abandon_bufs_o(abandon_bufs)
   );
 
   // ---------------------------------------------------------------- state
@@ -98,6 +103,17 @@ module tb_ff_fft;
   job_t ld_job;
   int unsigned ld_n;
   int unsigned gap_left;
+  int unsigned ld_cur_n;  // number in its window of the value on ld_i
+  // abandons
+  bit ab_armed;  // abandons on
+  int ab_target;  // the buffer phase the next abandon waits for, -1 any clock
+  longint unsigned ab_holdoff;  // no abandon before this clock
+  bit eng_check;  // every clock against the model of the engine's control
+  int unsigned loads_started;
+  int unsigned n_abandons;
+  int unsigned n_abandoned_windows;
+  int unsigned ab_phase_hits[6];
+  bit abandoned_loads[int];  // load numbers the model abandoned, not yet retired
   // monitor
   int unsigned out_k;
   logic held_valid;
@@ -162,13 +178,28 @@ module tb_ff_fft;
     ld.meta.kind = ff_kind_e'(job.kind);
     ld.meta.index = IDX_W'(job.index);
     ld.meta.inverse = job.inverse[0];
+    ld_cur_n = n;
   endtask
 
   always @(negedge clk) begin
     ld = '0;
+    abandon = 1'b0;
     if (!rst_n) begin
       loading  = 1'b0;
       gap_left = 0;
+    end else if (ab_armed && cycle >= ab_holdoff && (ab_target < 0 || ffm_eng_phase(
+            0
+        ) == ab_target || ffm_eng_phase(
+            1
+        ) == ab_target)) begin
+      // an abandon: the load in progress stops, nothing is driven in this clock
+      abandon   = 1'b1;
+      loading   = 1'b0;
+      gap_left  = 0;
+      // the next abandon: a buffer phase to find (or any clock), after a pause
+      ab_target = ffm_rng_range(-1, FFM_PH_UNLOAD);
+      if (ab_target == FFM_PH_EMPTY) ab_target = FFM_PH_DONE;
+      ab_holdoff = cycle + longint'(ffm_rng_range(0, 12000));
     end else if (loading) begin
       if (ld_ready) fail($sformatf("ld_ready_o high during a load (value %0d)", ld_n));
       if (gap_left > 0) begin
@@ -183,6 +214,8 @@ module tb_ff_fft;
       end
     end else if (load_q.size() != 0 && ld_ready) begin
       ld_job = load_q.pop_front();
+      ld_job.load = int'(loads_started);
+      loads_started++;
       out_q.push_back(ld_job);
       drive_value(ld_job, 0);
       loading = 1'b1;
@@ -310,9 +343,70 @@ module tb_ff_fft;
       if (held_valid && (!fout.valid || fout != held))
         fail($sformatf("fout_o changed while valid and not ready (bin %0d)", held.bin));
       fout_ready = draw_ready();
+      // windows abandoned before they began to unload never come out
+      for (int j = out_q.size() - 1; j >= 0; j--)
+      if (abandoned_loads.exists(out_q[j].load)) begin
+        abandoned_loads.delete(out_q[j].load);
+        out_q.delete(j);
+        n_abandoned_windows++;
+      end
       if (fout.valid && fout_ready) check_bin();
       held_valid = fout.valid && !fout_ready;
       held = fout;
+    end
+  end
+
+  // ---------------------------------------------------------------- engine model
+  // In the abandon phase every clock against the model of the engine's control; in every
+  // other clock abandon_bufs_o is zero (abandon_i low).
+  always @(posedge clk) begin : engine_model
+    int load, kind, index, inv, bin, valid, bufs;
+    if (rst_n && eng_check) begin
+      valid = ffm_eng_fout(load, kind, index, inv, bin);
+      if (valid != int'(fout.valid) || (valid != 0 && (bin != int'(fout.bin) ||
+                                                       kind != int'(fout.meta.kind) ||
+                                                       index != int'(fout.meta.index) ||
+                                                       inv != int'(fout.meta.inverse))))
+        fail($sformatf(
+             "fout_o valid %0b bin %0d kind %0d index %0d, the model %0d: load %0d bin %0d kind %0d index %0d",
+             fout.valid,
+             fout.bin,
+             fout.meta.kind,
+             fout.meta.index,
+             valid,
+             load,
+             bin,
+             kind,
+             index
+             ));
+      if (ffm_eng_ld_ready() != int'(ld_ready))
+        fail($sformatf("ld_ready_o %0b, the model %0d", ld_ready, ffm_eng_ld_ready()));
+      bufs = ffm_eng_bufs(int'(abandon));
+      if (bufs != int'(abandon_bufs))
+        fail($sformatf("abandon_bufs_o %0d, the model %0d", abandon_bufs, bufs));
+      if (abandon) begin
+        n_abandons++;
+        for (int b = 0; b < 2; b++) begin
+          ab_phase_hits[ffm_eng_phase(b)]++;
+          if (ffm_eng_phase(b) != FFM_PH_EMPTY && ffm_eng_phase(b) != FFM_PH_UNLOAD)
+            abandoned_loads[ffm_eng_load_of(b)] = 1'b1;
+        end
+      end
+      void'(ffm_eng_step(
+          int'(ld.valid),
+          int'(ld_cur_n),
+          int'(ld.meta.kind),
+          int'(ld.meta.index),
+          int'(ld.meta.inverse),
+          int'(abandon),
+          int'(fout_ready)
+      ));
+      if (ffm_eng_errors() != 0) begin
+        fail("the engine model found its own state inconsistent");
+        eng_check = 1'b0;
+      end
+    end else if (rst_n && abandon_bufs != 2'd0) begin
+      fail("abandon_bufs_o not zero with abandon_i low");
     end
   end
 
@@ -417,6 +511,16 @@ module tb_ff_fft;
     burst_left = 0;
     cons_mode = CONS_READY;
     gap_mode = GAP_NONE;
+    ab_armed = 1'b0;
+    ab_target = -1;
+    ab_holdoff = 0;
+    eng_check = 1'b0;
+    abandon = 1'b0;
+    ld_cur_n = 0;
+    loads_started = 0;
+    n_abandons = 0;
+    n_abandoned_windows = 0;
+    foreach (ab_phase_hits[p]) ab_phase_hits[p] = 0;
     for (int g = 0; g < GRP_COUNT; g++) begin
       grp_min[g] = 0.0;
       grp_sum[g] = 0.0;
@@ -557,6 +661,36 @@ module tb_ff_fft;
     last_done_cycle = 0;
     for (int run = 0; run < 16; run++) push_ofdm(BACKOFF_FS, run % 2, GRP_PERIOD);
     wait_drained("sustained period");
+
+    // Abandons at random clocks, every consumer and gap mode: the engine clock by clock
+    // against the model of its control from a reset; the windows that come out exact.
+    apply_reset(3);
+    loads_started = 0;
+    ffm_eng_reset();
+    abandoned_loads.delete();
+    eng_check  = 1'b1;
+    ab_armed   = 1'b1;
+    ab_holdoff = cycle + 3000;
+    for (int run = 0; run < 120; run++) begin
+      cons_mode  = cons_mode_e'(run / 30);
+      gap_mode   = gap_mode_e'(run % 4);
+      stall_left = 0;
+      burst_left = 0;
+      push_ofdm(BACKOFF_FS, run % 2, GRP_PLAIN);
+    end
+    while (load_q.size() != 0) @(negedge clk);
+    ab_armed  = 1'b0;
+    cons_mode = CONS_READY;
+    push_ofdm(BACKOFF_FS, 0, GRP_PLAIN);  // its arrival retires every abandoned window
+    wait_drained("abandons");
+    eng_check = 1'b0;
+    $display(
+        "abandons %0d: buffers found loading %0d, full %0d, transforming %0d, done %0d, unloading %0d; %0d windows abandoned",
+        n_abandons, ab_phase_hits[FFM_PH_LOAD], ab_phase_hits[FFM_PH_FULL],
+        ab_phase_hits[FFM_PH_XFORM], ab_phase_hits[FFM_PH_DONE], ab_phase_hits[FFM_PH_UNLOAD],
+        n_abandoned_windows);
+    for (int p = FFM_PH_LOAD; p <= FFM_PH_UNLOAD; p++)
+    if (ab_phase_hits[p] == 0) fail($sformatf("no abandon found a buffer in phase %0d", p));
 
     report();
   end

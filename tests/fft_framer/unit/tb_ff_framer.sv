@@ -1,9 +1,8 @@
-// Unit bench of ff_framer with ff_front, ff_ring_ram, ff_loader and ff_derot, the
-// engine's load port played by the bench, against a reference of the window list
-// written from the fft_framer specification ("Windows, ring and buffers", "Framing",
-// "Bit-true arithmetic"): every win_o, every sample and phase to the derotator, every
-// derotated value, drops, restarts, nocfo, latencies; cp_len and cp_backoff from the
-// parameters CP_LEN and CP_BACKOFF.
+// Unit bench of ff_framer with ff_front, ff_ring_ram, ff_loader and ff_derot, the engine
+// played by the bench, every clock against the clock-level reference model (fft_framer
+// specification, "Windows", "Framing", "Schedule", "Bit-true arithmetic"): win_o, events,
+// ring reads, samples and phases to the derotator, derotated values; pulses in every state,
+// loads stopped by a pulse; cp_len and cp_backoff from the parameters CP_LEN, CP_BACKOFF.
 
 module tb_ff_framer;
   import ff_pkg::*;
@@ -36,8 +35,6 @@ module tb_ff_framer;
   localparam int HALF_PERIOD = 5;
   localparam int MAX_REPORTED = 30;
   localparam longint MAX_CLOCKS = 64'd12_000_000;
-  localparam int SLACK = 3;  // clocks of tolerance on a decision against the D rules
-  localparam int LIVE = 6;  // clocks a possible decision may wait before it is missed
 
   logic                     clk;
   logic                     rst_n;
@@ -67,6 +64,8 @@ module tb_ff_framer;
   logic                     restart_ev;
   logic                     drop_ev;
   logic                     nocfo_ev;
+  logic                     abandon_ev;
+  logic                     abandon_load_ev;
   logic                     framer_busy;
 
   ff_front #(
@@ -105,6 +104,7 @@ module tb_ff_framer;
       .rst_n     (rst_n),
       .smp_i     (smp),
       .win_i     (win),
+      .abandon_i (abandon_ev),
       .ring_req_o(ring_req),
       .ring_rsp_i(ring_rsp),
       .rot_o     (rot),
@@ -118,26 +118,28 @@ module tb_ff_framer;
       .SMP_T(ff_smp_t),
       .WIN_T(ff_win_t)
   ) u_framer (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .smp_i        (smp),
-      .sym_start_i  (sym_start),
-      .cfo_i        (cfo),
-      .cfo_valid_i  (cfo_valid),
-      .enable_i     (enable),
-      .ref_windows_i(ref_windows),
-      .sym_count_i  (sym_count),
-      .inverse_i    (inverse),
-      .wr_idx_i     (wr_idx),
-      .fill_i       (fill),
-      .loader_busy_i(loader_busy),
-      .ld_last_i    (ld_last),
-      .ld_ready_i   (ld_ready),
-      .win_o        (win),
-      .restart_o    (restart_ev),
-      .drop_o       (drop_ev),
-      .nocfo_o      (nocfo_ev),
-      .busy_o       (framer_busy)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .smp_i         (smp),
+      .sym_start_i   (sym_start),
+      .cfo_i         (cfo),
+      .cfo_valid_i   (cfo_valid),
+      .enable_i      (enable),
+      .ref_windows_i (ref_windows),
+      .sym_count_i   (sym_count),
+      .inverse_i     (inverse),
+      .wr_idx_i      (wr_idx),
+      .fill_i        (fill),
+      .loader_busy_i (loader_busy),
+      .ld_last_i     (ld_last),
+      .ld_ready_i    (ld_ready),
+      .win_o         (win),
+      .restart_o     (restart_ev),
+      .drop_o        (drop_ev),
+      .nocfo_o       (nocfo_ev),
+      .abandon_o     (abandon_ev),
+      .abandon_load_o(abandon_load_ev),
+      .busy_o        (framer_busy)
   );
 
   ff_derot #(
@@ -148,6 +150,7 @@ module tb_ff_framer;
       .clk   (clk),
       .rst_n (rst_n),
       .rot_i (rot),
+      .abandon_i(abandon_ev),
       .ld_o  (ld),
       .last_o(ld_last)
   );
@@ -182,46 +185,14 @@ module tb_ff_framer;
   int n_since_reset = 0;  // accepted samples since reset
   bit have_last = 1'b0;
   longint last_accept = 0;
-
-  // The window list of the latest pulse.
-  typedef struct {
-    int kind;
-    int index;  // true number (reference copy or payload symbol)
-    int start;
-    longint o;  // start - B
-    int cfo;
-    bit inverse;
-    int list;
-  } win_ref_t;
-
-  bit list_active = 1'b0;
-  int list_no = -1;
-  int l_s0, l_cfo, l_refs, l_count;
-  bit l_inverse;
-  win_ref_t pending;  // the next window of the active list
-  // the previous list's pending window, for a decision taken in the clocks of a restart
-  win_ref_t old_pending;
-  bit old_valid = 1'b0;
-  longint old_until = 0;
-
-  // Windows sent and not yet fully seen on rot_o and ld_o.
-  win_ref_t rot_q[$];
-  win_ref_t ld_q[$];
-  int rot_m = 0;
-  int ld_m = 0;
-  longint win_cyc_q[$];  // clock of win_o of every window still on rot_o or ld_o
-  bit loading = 1'b0;  // from win_o to the clock after its last derotated value
-  longint load_end = -100;
-
-  // expected events: the clock of the pulse that causes them
-  longint exp_restart[$];
-  longint exp_nocfo[$];
-  // the first-window latency check: pulse clock, or -1
-  longint first_pulse = -1;
-  longint first_read_pulse = -1;
-  // liveness counters
-  int send_wait = 0;
-  int drop_wait = 0;
+  // the clock-level model's pending window in the previous clock (a drop's window)
+  int prev_pend_valid = 0;
+  int prev_pend_kind, prev_pend_index, prev_pend_start, prev_pend_d;
+  int prev_wr_idx = 0;
+  longint pulse_cyc = -1;  // the latest pulse with enable_i high
+  bit pulse_first_pending = 1'b0;  // its first window not yet sent or dropped
+  int pulse_refs = 2;
+  bit ab_now = 1'b0;  // abandon_o in this clock (the stand-in engine's input)
 
   // figures
   int n_sent[2] = '{0, 0};
@@ -232,19 +203,26 @@ module tb_ff_framer;
   int n_drop_ref0_old = 0;  // reference 0 present but past the deadline
   int n_restarts = 0;
   int n_nocfo = 0;
+  int n_abandons = 0;
+  int n_abandon_loads = 0;  // pulses that stopped a load
   int n_pulses = 0;
   int n_ignored = 0;
   int n_values = 0;
+  int n_rot = 0;
+  int n_reads = 0;
   int n_lat3 = 0;
   int n_read5 = 0;
   int n_read6 = 0;
   int max_d_sent = 0;
   int max_d_decided = 0;  // largest D of a send decision (the D at win_o may be one more)
-  int max_load_clocks = 0;
-  int n_lists_ended = 0;
+  int max_d_ref0 = 0;  // largest D of reference 0's send decision
   int n_early = 0;
+  longint first_read_pulse = -1;
+  longint win_cyc = -1;
+  int max_load_clocks = 0;
 
-  // engine stand-in: ld_ready falls after a first value, rises hold clocks after a last
+  // engine stand-in: ld_ready falls after a first value, rises hold clocks after a last,
+  // and is high in the clock after an abandon (the engine's contract)
   int hold_min = 0;
   int hold_max = 3;
   longint ready_at = 0;
@@ -259,26 +237,17 @@ module tb_ff_framer;
     return int'(r);
   endfunction
 
-  function automatic int phase_of(input int cfo_v, input longint d);
-    longint p;
-    p = (-longint'(cfo_v) * d) % PH_MOD;
-    if (p < 0) p += PH_MOD;
-    return int'(p);
+  function automatic int sgn16(input int v);
+    int d;
+    d = wrap16(longint'(v));
+    return d >= IDX_MOD / 2 ? d - IDX_MOD : d;
   endfunction
 
-  // Window geometry of the specification: start offsets against B = s0 - 512 - cp_len,
-  // every window B_OFF samples before its nominal place.
-  function automatic win_ref_t make_win(input int kind, input int index);
-    win_ref_t w;
-    w.kind  = kind;
-    w.index = index;
-    if (kind == 0) w.o = ((index == 0) ? -1024 : -512) - B_OFF;
-    else w.o = longint'(CP_LEN) + longint'(index - 1) * longint'(SYM) - B_OFF;
-    w.start = wrap16(longint'(l_s0) - N - CP_LEN + w.o);
-    w.cfo = l_cfo;
-    w.inverse = l_inverse;
-    w.list = list_no;
-    return w;
+  function automatic int phase_step(input int phase0, input int cfo_v, input int n);
+    longint p;
+    p = (longint'(phase0) - longint'(cfo_v) * longint'(n)) % PH_MOD;
+    if (p < 0) p += PH_MOD;
+    return int'(p);
   endfunction
 
   // Samples written by clock c (their write, cycle 1, before c): strobe <= c - 3.
@@ -294,72 +263,16 @@ module tb_ff_framer;
     return count;
   endfunction
 
-  // Samples presented by clock c (strobe <= c - 1).
-  function automatic int presented_by(input longint c);
-    int count;
-    count = 0;
-    for (int k = strobe_cyc.size() - 1; k >= 0; k--) begin
-      if (strobe_cyc[k] <= c - 1) begin
-        count = n_since_reset - (strobe_cyc.size() - 1 - k);
-        break;
-      end
-    end
-    return count;
-  endfunction
-
-  // D of a window in clock c, and whether it is ready, too old, absent.
-  function automatic int d_at(input win_ref_t w, input longint c);
-    int wr;
-    int d;
-    wr = written_by(c) - 1;
-    d  = wrap16(longint'(wr) - w.start);
-    return d >= IDX_MOD / 2 ? d - IDX_MOD : d;
-  endfunction
-
-  function automatic bit present_at(input win_ref_t w, input longint c);
-    int wc;
-    wc = written_by(c);
-    return (wc > RING ? RING : wc) >= d_at(w, c) + 1;
-  endfunction
-
-  function automatic bit sendable_at(input win_ref_t w, input longint c);
-    int d;
-    d = d_at(w, c);
-    return written_by(c) > 0 && d >= N - 1 && d <= D_MAX && present_at(w, c);
-  endfunction
-
-  function automatic bit too_old_at(input win_ref_t w, input longint c);
-    return written_by(c) == 0 || d_at(w, c) > D_MAX || !present_at(w, c);
-  endfunction
-
-  function automatic string wname(input win_ref_t w);
-    return $sformatf("%s %0d (list %0d, start %0d)", w.kind == 0 ? "ref" : "pay", w.index, w.list,
-                     w.start);
-  endfunction
-
-  // Advance the list past its pending window (sent or dropped) in clock c.
-  function automatic void advance(input longint c);
-    if (pending.kind == 0 && pending.index == 0) pending = make_win(0, 1);
-    else if (pending.kind == 0) pending = make_win(1, 1);
-    else if (l_count != 0 && pending.index >= l_count) list_active = 1'b0;
-    else pending = make_win(1, pending.index + 1);
-    if (!enable) list_active = 1'b0;
-    if (!list_active) n_lists_ended++;
-  endfunction
-
-  function automatic bit same_win(input ff_win_t got, input win_ref_t w);
-    return int'(got.start) == w.start && int'(got.phase) == phase_of(w.cfo, w.o) &&
-        int'(got.cfo) == w.cfo && int'(got.meta.kind) == w.kind &&
-        int'(got.meta.index) == wrap16(w.index) && got.meta.inverse == w.inverse;
-  endfunction
-
   // ---------------------------------------------------------------- monitor
+  // Every clock against the clock-level model of the framer, the loader and the
+  // derotator (the engine's ld_ready_i from the stand-in): win_o, the events, every ring
+  // read, every sample and phase on rot_o, every derotated value on ld_o (the sample
+  // values from the bench's own record of the stream, the rotator from the model).
   always @(posedge clk) begin : monitor
     bit accept;
     if (!rst_n) begin
       cyc <= cyc + 1;
     end else begin
-      if (loading && cyc > load_end) loading = 1'b0;
       // pacing (the same rule as the front end; early strobes are discarded)
       accept = smp_valid && (!have_last || cyc - last_accept >= PACE);
       if (smp_valid && !accept) n_early++;
@@ -372,249 +285,196 @@ module tb_ff_framer;
         if (strobe_cyc.size() > 4096) void'(strobe_cyc.pop_front());
         n_since_reset++;
       end
-      check_pulse();
+      ab_now = abandon_ev;
       check_win();
-      check_drop();
       check_events();
+      check_ring_read();
       check_rot();
       check_ld();
-      check_ring_read();
-      check_liveness();
       check_ring_write();
-      if (old_valid && cyc > old_until) old_valid = 1'b0;
+      if (sym_start && enable) begin
+        n_pulses++;
+        pulse_cyc = cyc;
+        pulse_first_pending = 1'b1;
+        pulse_refs = ref_windows >= 2 ? 2 : int'(ref_windows);
+        if (trace) $display("trace %0d: pulse, model state %0d", cyc, ffm_ctl_state());
+      end else if (sym_start) n_ignored++;
+      prev_pend_valid =
+          ffm_ctl_pending(prev_pend_kind, prev_pend_index, prev_pend_start, prev_pend_d);
+      prev_wr_idx = int'(wr_idx);
+      ffm_ctl_ld_ready(int'(ld_ready));
+      ffm_ctl_step(int'(smp_valid), int'(sym_start), int'(enable), int'(cfo), int'(cfo_valid),
+                   int'(ref_windows), int'(sym_count), int'(inverse), 1, 0);
+      if (ffm_ctl_errors() != 0) begin
+        fail("the clock-level model found its own state inconsistent");
+        $fatal(1, "model");
+      end
       cyc <= cyc + 1;
     end
   end
 
-  task automatic check_pulse();
-    bit was_idle;
-    if (!sym_start) return;
-    if (trace)
-      $display(
-          "trace %0d: pulse enable %0d, list %0d loading %0d ld_ready %0d",
-          cyc,
-          enable,
-          list_active,
-          loading,
-          ld_ready
-      );
-    was_idle = !list_active && !loading;
-    n_pulses++;
-    if (!enable) begin
-      n_ignored++;
-      return;
-    end
-    if (list_active || loading) begin
-      exp_restart.push_back(cyc);
-      n_restarts++;
-      if (list_active) begin
-        old_pending = pending;
-        old_valid   = 1'b1;
-        old_until   = cyc + SLACK;
-      end
-    end
-    if (!cfo_valid) begin
-      exp_nocfo.push_back(cyc);
-      n_nocfo++;
-    end
-    list_no++;
-    l_s0 = (presented_by(cyc - 1) - 1) % IDX_MOD;
-    if (presented_by(cyc - 1) == 0) l_s0 = IDX_MOD - 1;
-    l_cfo = cfo_valid ? int'(cfo) : 0;
-    l_refs = ref_windows >= 2 ? 2 : int'(ref_windows);
-    l_count = int'(sym_count);
-    l_inverse = inverse;
-    list_active = 1'b1;
-    if (l_refs == 2) pending = make_win(0, 0);
-    else if (l_refs == 1) pending = make_win(0, 1);
-    else pending = make_win(1, 1);
-    send_wait = 0;
-    drop_wait = 0;
-    // first-window latency: from IDLE with a free load port and a ready window
-    first_pulse = (was_idle && !framer_busy && ld_ready && sendable_at(pending, cyc + 2)) ? cyc :
-        -1;
-  endtask
-
   task automatic check_win();
-    int d;
-    bit ok;
-    if (!win.valid) begin
-      if (first_pulse >= 0 && cyc == first_pulse + 3) begin
-        fail($sformatf(
-             "no win_o 3 clocks after the pulse in %0d (first window %s ready)",
-             first_pulse,
-             wname(
-                 pending
-             )
-             ));
-        first_pulse = -1;
-      end
+    int m_list, m_kind, m_index, m_start, m_phase, m_cfo, m_inv, m_valid, d;
+    m_valid = ffm_ctl_win_o(m_list, m_kind, m_index, m_start, m_phase);
+    void'(ffm_ctl_win_cfo(m_cfo, m_inv));
+    if (m_valid != int'(win.valid)) begin
+      fail($sformatf(
+           "win_o %0d, the model %0d (kind %0d index %0d start %0d)",
+           win.valid,
+           m_valid,
+           m_kind,
+           m_index,
+           m_start
+           ));
       return;
     end
+    if (m_valid == 0) return;
     if (!ld_ready) fail("win_o while ld_ready_i is low");
-    if (loading) fail("win_o while a window is still loading");
-    if (loader_busy) fail("win_o while the loader is busy");
-    if (old_valid && same_win(win, old_pending)) begin
-      // a decision of the old list taken in the clock of the restart
-      rot_q.push_back(old_pending);
-      old_valid = 1'b0;
-    end else if (!list_active) begin
+    if (int'(win.start) != m_start || int'(win.phase) != m_phase || int'(win.cfo) != m_cfo ||
+        int'(win.meta.kind) != m_kind || int'(win.meta.index) != m_index ||
+        int'(win.meta.inverse) != m_inv)
       fail($sformatf(
-           "win_o (start %0d, kind %0d, index %0d) with no window pending",
+           "win_o start %0d phase %0d cfo %0d kind %0d index %0d inv %0d, the model %0d %0d %0d %0d %0d %0d",
            win.start,
+           win.phase,
+           win.cfo,
            win.meta.kind,
-           win.meta.index
+           win.meta.index,
+           win.meta.inverse,
+           m_start,
+           m_phase,
+           m_cfo,
+           m_kind,
+           m_index,
+           m_inv
            ));
-      return;
-    end else begin
-      if (!same_win(win, pending)) begin
-        fail($sformatf(
-             "win_o start %0d phase %0d cfo %0d kind %0d index %0d inv %0d, expected %s phase %0d cfo %0d inv %0d",
-             win.start,
-             win.phase,
-             win.cfo,
-             win.meta.kind,
-             win.meta.index,
-             win.meta.inverse,
-             wname(
-                 pending
-             ),
-             phase_of(
-                 pending.cfo, pending.o
-             ),
-             pending.cfo,
-             pending.inverse
-             ));
-      end
-      ok = 1'b0;
-      for (int back = 0; back <= SLACK; back++) begin
-        // D in the latest clock the window was sendable: the D of the framer's decision
-        if (!ok && sendable_at(pending, cyc - back)) begin
-          d = d_at(pending, cyc - back);
-          if (d > max_d_decided) max_d_decided = d;
-        end
-        ok |= sendable_at(pending, cyc - back);
-      end
-      if (!ok)
-        fail($sformatf(
-             "win_o for %s at D = %0d (present %0d): not ready or too old",
-             wname(
-                 pending
-             ),
-             d_at(
-                 pending, cyc
-             ),
-             present_at(
-                 pending, cyc
-             )
-             ));
-      d = d_at(pending, cyc);
-      if (trace) $display("trace %0d: win_o %s D %0d", cyc, wname(pending), d);
-      if (d > max_d_sent) max_d_sent = d;
-      rot_q.push_back(pending);
-      if (pending.kind == 0) n_sent_ref[pending.index]++;
-      n_sent[pending.kind]++;
-      if (first_pulse >= 0) begin
-        if (cyc != first_pulse + 3)
-          fail($sformatf("win_o %0d clocks after the pulse, expected 3", cyc - first_pulse));
-        else n_lat3++;
-        first_read_pulse = first_pulse;
-        first_pulse = -1;
-      end
-      advance(cyc);
-    end
-    win_cyc_q.push_back(cyc);
-    loading   = 1'b1;
-    load_end  = MAX_CLOCKS * 2;
-    send_wait = 0;
-    drop_wait = 0;
-  endtask
-
-  task automatic check_drop();
-    bit ok;
-    if (!drop_ev) return;
-    n_drops++;
-    if (old_valid) begin
-      ok = 1'b0;
-      for (int back = 0; back <= SLACK; back++) ok |= too_old_at(old_pending, cyc - back);
-      if (ok) begin
-        old_valid = 1'b0;
-        return;
-      end
-    end
-    if (!list_active) begin
-      fail("drop_o with no window pending");
-      return;
-    end
-    ok = 1'b0;
-    for (int back = 0; back <= SLACK; back++) ok |= too_old_at(pending, cyc - back);
-    if (!ok)
-      fail($sformatf(
-           "drop_o for %s at D = %0d, present %0d: not too old",
-           wname(
-               pending
-           ),
-           d_at(
-               pending, cyc
-           ),
-           present_at(
-               pending, cyc
-           )
-           ));
-    if (trace) $display("trace %0d: drop %s D %0d", cyc, wname(pending), d_at(pending, cyc));
-    if (!present_at(pending, cyc)) n_drop_absent++;
-    else n_drop_old++;
-    if (pending.kind == 0 && pending.index == 0 && present_at(pending, cyc)) n_drop_ref0_old++;
-    advance(cyc);
-    send_wait   = 0;
-    drop_wait   = 0;
-    first_pulse = -1;
+    if (trace)
+      $display("trace %0d: win_o kind %0d index %0d start %0d", cyc, m_kind, m_index, m_start);
+    d = sgn16(int'(wr_idx) - m_start);
+    if (d > max_d_sent) max_d_sent = d;
+    d = sgn16(prev_wr_idx - m_start);
+    if (d > max_d_decided) max_d_decided = d;
+    if (m_kind == 0 && m_index == 0 && d > max_d_ref0) max_d_ref0 = d;
+    if (m_kind == 0) n_sent_ref[m_index]++;
+    n_sent[m_kind]++;
+    if (pulse_first_pending) begin
+      if (cyc == pulse_cyc + 3) n_lat3++;
+      first_read_pulse = pulse_cyc;
+      pulse_first_pending = 1'b0;
+    end else first_read_pulse = -1;
+    win_cyc = cyc;
   endtask
 
   task automatic check_events();
-    if (restart_ev) begin
-      if (exp_restart.size() == 0 || cyc - exp_restart[0] > SLACK)
-        fail("restart_o with no restart in the clocks before");
-      else void'(exp_restart.pop_front());
+    if (int'(restart_ev) != ffm_ctl_event(
+            0
+        ) || int'(drop_ev) != ffm_ctl_event(
+            1
+        ) || int'(nocfo_ev) != ffm_ctl_event(
+            2
+        ) || int'(abandon_ev) != ffm_ctl_event(
+            3
+        ) || int'(abandon_load_ev) != ffm_ctl_event(
+            4
+        ))
+      fail($sformatf(
+           "events restart %0d drop %0d nocfo %0d abandon %0d abandon_load %0d, the model %0d %0d %0d %0d %0d",
+           restart_ev,
+           drop_ev,
+           nocfo_ev,
+           abandon_ev,
+           abandon_load_ev,
+           ffm_ctl_event(
+               0
+           ),
+           ffm_ctl_event(
+               1
+           ),
+           ffm_ctl_event(
+               2
+           ),
+           ffm_ctl_event(
+               3
+           ),
+           ffm_ctl_event(
+               4
+           )
+           ));
+    if (restart_ev) n_restarts++;
+    if (nocfo_ev) n_nocfo++;
+    if (abandon_ev) n_abandons++;
+    if (abandon_load_ev) n_abandon_loads++;
+    if (drop_ev) begin
+      n_drops++;
+      if (pulse_first_pending) pulse_first_pending = 1'b0;
+      if (prev_pend_valid != 0) begin
+        int wc;
+        wc = written_by(cyc - 1);
+        if (wc > RING) wc = RING;
+        if (wc < prev_pend_d + 1) n_drop_absent++;
+        else begin
+          n_drop_old++;
+          if (prev_pend_kind == 0 && prev_pend_index == 0) n_drop_ref0_old++;
+        end
+      end
+      if (trace)
+        $display(
+            "trace %0d: drop kind %0d index %0d D %0d",
+            cyc,
+            prev_pend_kind,
+            prev_pend_index,
+            prev_pend_d
+        );
     end
-    if (exp_restart.size() > 0 && cyc - exp_restart[0] > SLACK) begin
-      fail($sformatf("no restart_o for the pulse in %0d", exp_restart[0]));
-      void'(exp_restart.pop_front());
+  endtask
+
+  // Ring reads: the model's, at the address of the word's first sample; the first read of
+  // a pulse's first window 5 clocks after the pulse, 6 after a write.
+  task automatic check_ring_read();
+    int m_start, m_first, m_k, m_valid;
+    bit rd;
+    m_valid = ffm_ctl_ring_read(m_start, m_first, m_k);
+    rd = ring_req.valid && !ring_req.write;
+    if (m_valid != int'(rd)) begin
+      fail($sformatf("ring read %0d, the model %0d", rd, m_valid));
+      return;
     end
-    if (nocfo_ev) begin
-      if (exp_nocfo.size() == 0 || cyc - exp_nocfo[0] > SLACK)
-        fail("nocfo_o with no pulse without cfo_valid_i in the clocks before");
-      else void'(exp_nocfo.pop_front());
-    end
-    if (exp_nocfo.size() > 0 && cyc - exp_nocfo[0] > SLACK) begin
-      fail($sformatf("no nocfo_o for the pulse in %0d", exp_nocfo[0]));
-      void'(exp_nocfo.pop_front());
+    if (!rd) return;
+    n_reads++;
+    if (int'(ring_req.addr) != (m_start + m_first) % RING)
+      fail($sformatf(
+           "ring read at %0d, the model's sample %0d of the window at %0d",
+           ring_req.addr,
+           m_first,
+           m_start
+           ));
+    if (first_read_pulse >= 0 && m_first == 0) begin
+      if (cyc == first_read_pulse + 5) n_read5++;
+      else if (cyc == first_read_pulse + 6) n_read6++;
+      else fail($sformatf("first ring read %0d clocks after the pulse", cyc - first_read_pulse));
+      first_read_pulse = -1;
     end
   endtask
 
   // Samples to the derotator: the window's samples in order with their phases.
   task automatic check_rot();
-    win_ref_t w;
-    int n;
-    if (!rot.valid) return;
-    if (rot_q.size() == 0) begin
-      fail("rot_o valid with no window sent");
+    int m_start, m_phase, m_cfo, m_kind, m_index, m_inv, m_n, m_valid, n;
+    m_valid = ffm_ctl_rot(m_start, m_phase, m_cfo, m_kind, m_index, m_inv, m_n);
+    if (m_valid != int'(rot.valid)) begin
+      fail($sformatf("rot_o valid %0d, the model %0d (sample %0d)", rot.valid, m_valid, m_n));
       return;
     end
-    w = rot_q[0];
-    n = (w.start + rot_m) % IDX_MOD;
-    if (int'(rot.i) != hist_i[n] || int'(rot.q) != hist_q[n] || int'(rot.phase) != phase_of(
-            w.cfo, w.o + rot_m
-        ) || rot.first != (rot_m == 0) || rot.last != (rot_m == N - 1) ||
-            int'(rot.meta.kind) != w.kind || int'(rot.meta.index) != wrap16(
-            w.index
-        ) || rot.meta.inverse != w.inverse)
+    if (m_valid == 0) return;
+    n_rot++;
+    n = (m_start + m_n) % IDX_MOD;
+    if (int'(rot.i) != hist_i[n] || int'(rot.q) != hist_q[n] || int'(rot.phase) != phase_step(
+            m_phase, m_cfo, m_n
+        ) || rot.first != (m_n == 0) || rot.last != (m_n == N - 1) || int'(rot.meta.kind) !=
+            m_kind || int'(rot.meta.index) != m_index || int'(rot.meta.inverse) != m_inv)
       fail($sformatf(
-           "rot_o sample %0d of %s: i %0d q %0d phase %0d first %0d last %0d, expected i %0d q %0d phase %0d",
-           rot_m,
-           wname(
-               w
-           ),
+           "rot_o sample %0d of the window at %0d: i %0d q %0d phase %0d first %0d last %0d, expected i %0d q %0d phase %0d",
+           m_n,
+           m_start,
            rot.i,
            rot.q,
            rot.phase,
@@ -622,45 +482,34 @@ module tb_ff_framer;
            rot.last,
            hist_i[n],
            hist_q[n],
-           phase_of(
-               w.cfo, w.o + rot_m
+           phase_step(
+               m_phase, m_cfo, m_n
            )
            ));
-    rot_m++;
-    if (rot_m == N) begin
-      rot_m = 0;
-      ld_q.push_back(rot_q.pop_front());
-    end
   endtask
 
-  // Derotated values: the rotator of "Bit-true arithmetic" on the expected samples.
+  // Derotated values: the rotator of "Bit-true arithmetic" on the expected samples; not
+  // checked in an abandon clock (the engine does not take that clock's value).
   task automatic check_ld();
-    win_ref_t w;
-    int n;
-    int yi;
-    int yq;
+    int m_start, m_phase, m_cfo, m_kind, m_index, m_inv, m_n, m_valid, n, yi, yq;
+    if (ffm_ctl_abandon_clock() != 0) return;
     if (ld_last !== (ld.valid && ld.last)) fail("last_o differs from ld_o.valid && ld_o.last");
-    if (!ld.valid) return;
-    if (ld_q.size() == 0 && rot_q.size() > 0 && rot_m > 0) w = rot_q[0];
-    else if (ld_q.size() > 0) w = ld_q[0];
-    else begin
-      fail("ld_o valid with no window sent");
+    m_valid = ffm_ctl_ld_full(m_start, m_phase, m_cfo, m_kind, m_index, m_inv, m_n);
+    if (m_valid != int'(ld.valid)) begin
+      fail($sformatf("ld_o valid %0d, the model %0d (value %0d)", ld.valid, m_valid, m_n));
       return;
     end
-    n = (w.start + ld_m) % IDX_MOD;
-    ffm_rotate(hist_i[n], hist_q[n], phase_of(w.cfo, w.o + ld_m), yi, yq);
+    if (m_valid == 0) return;
+    n = (m_start + m_n) % IDX_MOD;
+    ffm_rotate(hist_i[n], hist_q[n], phase_step(m_phase, m_cfo, m_n), yi, yq);
     n_values++;
-    if (int'(ld.i) != yi || int'(ld.q) != yq || ld.first != (ld_m == 0) ||
-        ld.last != (ld_m == N - 1) || int'(ld.meta.kind) != w.kind ||
-        int'(ld.meta.index) != wrap16(
-            w.index
-        ) || ld.meta.inverse != w.inverse)
+    if (int'(ld.i) != yi || int'(ld.q) != yq || ld.first != (m_n == 0) || ld.last != (m_n == N - 1)
+        || int'(ld.meta.kind) != m_kind || int'(ld.meta.index) != m_index ||
+        int'(ld.meta.inverse) != m_inv)
       fail($sformatf(
-           "ld_o value %0d of %s: %0d %0d first %0d last %0d, expected %0d %0d",
-           ld_m,
-           wname(
-               w
-           ),
+           "ld_o value %0d of the window at %0d: %0d %0d first %0d last %0d, expected %0d %0d",
+           m_n,
+           m_start,
            ld.i,
            ld.q,
            ld.first,
@@ -668,29 +517,10 @@ module tb_ff_framer;
            yi,
            yq
            ));
-    ld_m++;
-    if (ld_m == N) begin
-      ld_m = 0;
-      if (ld_q.size() > 0) void'(ld_q.pop_front());
-      if (cyc - win_cyc_q[0] > max_load_clocks) max_load_clocks = int'(cyc - win_cyc_q[0]);
-      if (cyc - win_cyc_q[0] > 560)
-        fail($sformatf("last value %0d clocks after win_o (limit 560)", cyc - win_cyc_q[0]));
-      void'(win_cyc_q.pop_front());
-      load_end = cyc + 1;  // SETTLE
-    end
-  endtask
-
-  // The first ring read of the first window: 5 clocks after the pulse, 6 after a write.
-  task automatic check_ring_read();
-    if (first_read_pulse < 0) return;
-    if (ring_req.valid && !ring_req.write) begin
-      if (cyc == first_read_pulse + 5) n_read5++;
-      else if (cyc == first_read_pulse + 6 && written_by(cyc) != written_by(cyc - 1)) n_read6++;
-      else fail($sformatf("first ring read %0d clocks after the pulse", cyc - first_read_pulse));
-      first_read_pulse = -1;
-    end else if (cyc > first_read_pulse + 6) begin
-      fail("no ring read within 6 clocks of the pulse");
-      first_read_pulse = -1;
+    if (ld.last && win_cyc >= 0) begin
+      if (cyc - win_cyc > max_load_clocks) max_load_clocks = int'(cyc - win_cyc);
+      if (cyc - win_cyc > 560)
+        fail($sformatf("last value %0d clocks after win_o (limit 560)", cyc - win_cyc));
     end
   endtask
 
@@ -709,44 +539,16 @@ module tb_ff_framer;
            ));
   endtask
 
-  // A decision the framer could take must not wait more than LIVE clocks.
-  task automatic check_liveness();
-    if (!list_active || old_valid) begin
-      send_wait = 0;
-      drop_wait = 0;
-      return;
-    end
-    if (sendable_at(pending, cyc) && ld_ready && !loading && !loader_busy) send_wait++;
-    else send_wait = 0;
-    // drops are decided in WAIT only: a load in progress (old list) completes first
-    if (too_old_at(pending, cyc) && !loading) drop_wait++;
-    else drop_wait = 0;
-    if (send_wait > LIVE) begin
-      fail($sformatf(
-           "%s ready, not too old, port free: not sent for %0d clocks", wname(pending), send_wait));
-      send_wait = -100000;
-    end
-    if (drop_wait > LIVE) begin
-      fail($sformatf(
-           "%s too old (D = %0d): not dropped for %0d clocks",
-           wname(
-               pending
-           ),
-           d_at(
-               pending, cyc
-           ),
-           drop_wait
-           ));
-      drop_wait = -100000;
-    end
-  endtask
-
   // ---------------------------------------------------------------- engine stand-in
   always @(posedge clk) begin : engine
     if (!rst_n) begin
       ld_ready <= 1'b0;
       ready_pending = 1'b1;
       ready_at = cyc + 2;
+    end else if (ab_now) begin
+      // the abandon clock: no value taken, a buffer free from the next clock
+      ld_ready <= 1'b1;
+      ready_pending = 1'b0;
     end else begin
       if (ld.valid && ld.last) begin
         ready_pending = 1'b1;
@@ -813,14 +615,15 @@ module tb_ff_framer;
     while (n_since_reset < target) @(negedge clk);
   endtask
 
-  // Wait until the list has ended and every sent window has been loaded.
+  // Wait until the model's list has ended and every sent window has been loaded.
   task automatic wait_idle(input int max_samples);
     int target;
     target = n_since_reset + max_samples;
-    while ((list_active || loading || rot_q.size() > 0) && n_since_reset < target) @(negedge clk);
-    if (list_active || loading) fail("list not finished in time");
+    while (ffm_ctl_state() != FFM_ST_IDLE && n_since_reset < target) @(negedge clk);
+    if (ffm_ctl_state() != FFM_ST_IDLE) fail("list not finished in time");
     repeat (4) @(negedge clk);
     if (framer_busy) fail("busy_o high with the list ended and no load in progress");
+    if (loader_busy) fail("the loader busy with the list ended");
   endtask
 
   function automatic int rand_cfo();
@@ -836,18 +639,11 @@ module tb_ff_framer;
     n_since_reset = 0;
     strobe_cyc = {};
     have_last = 1'b0;
-    list_active = 1'b0;
-    loading = 1'b0;
-    old_valid = 1'b0;
-    rot_q = {};
-    ld_q = {};
-    rot_m = 0;
-    ld_m = 0;
-    win_cyc_q = {};
-    exp_restart = {};
-    exp_nocfo = {};
-    first_pulse = -1;
+    ffm_ctl_reset();
+    pulse_first_pending = 1'b0;
     first_read_pulse = -1;
+    win_cyc = -1;
+    prev_wr_idx = 0;
     stall_next = 1'b0;
     next_strobe = cyc + ffm_rng_range(1, 40);
     rst_n = 1'b1;
@@ -863,6 +659,8 @@ module tb_ff_framer;
     trace = $test$plusargs("trace");
     read_cases(list, names);
     ffm_rng_seed(ffm_seed(names[0]));
+    ffm_ctl_config(PACE, CP_LEN, CP_BACKOFF);
+    ffm_ctl_external_engine(1);
     $display(
         "seed name %s, cp_len %0d, cp_backoff %0d (back-off b = %0d), reference 0 %0d old at the pulse",
         names[0], CP_LEN, CP_BACKOFF, B_OFF, REF0_D);
@@ -904,7 +702,8 @@ module tb_ff_framer;
     // 3. The pulse at every frame cycle, slower sample rates, random settings
     for (int k = 0; k < 24; k++) begin
       gap_extra   = (k % 3 == 2) ? 8 : 0;
-      phase_cycle = ffm_rng_range(1, PACE);
+      // every fourth in cycle 0 of the next sample: a sample presented in the pulse clock
+      phase_cycle = (k % 4 == 0) ? PACE : ffm_rng_range(1, PACE);
       wait_samples(ffm_rng_range(1, 50));
       wait_cycle(phase_cycle);
       pulse(1'b1, 1'(ffm_rng_range(0, 3) != 0), rand_cfo(), ffm_rng_range(0, 3), ffm_rng_range(1, 4
@@ -932,7 +731,7 @@ module tb_ff_framer;
     enable = 1'b0;
     wait_idle(2 * SYM + 2000);
     enable = 1'b1;
-    $display("sym_count 0: payload windows so far %0d, lists ended %0d", n_sent[1], n_lists_ended);
+    $display("sym_count 0: payload windows so far %0d", n_sent[1]);
 
     // 6. Restarts: a pulse while waiting for a real-time payload window, and while loading
     for (int k = 0; k < 12; k++) begin
@@ -943,15 +742,15 @@ module tb_ff_framer;
         wait_samples(ffm_rng_range(10, SYM));
         wait_cycle(ffm_rng_range(2, 12));
       end else begin
-        // in the middle of a load
-        while (!loading) @(negedge clk);
-        repeat (ffm_rng_range(20, 400)) @(negedge clk);
+        // in the middle of a load: it stops (abandon rule)
+        while (ffm_ctl_state() != FFM_ST_LOAD) @(negedge clk);
+        repeat (ffm_rng_range(0, 560)) @(negedge clk);
       end
       pulse(1'b1, 1'(ffm_rng_range(0, 1)), rand_cfo(), ffm_rng_range(0, 3), ffm_rng_range(1, 3),
             1'(ffm_rng_range(0, 1)));
       wait_idle(6 * SYM + 4000);
     end
-    $display("restarts: %0d", n_restarts);
+    $display("restarts: %0d, loads stopped by a pulse %0d", n_restarts, n_abandon_loads);
 
     // 7. Drops at the deadline: the load port busy for long stretches
     for (int k = 0; k < 12; k++) begin
@@ -1000,21 +799,20 @@ module tb_ff_framer;
         n_values, max_d_sent, max_d_decided, D_MAX, max_load_clocks);
     $display("first window: win_o at pulse + 3 seen %0d; first read at + 5: %0d, + 6: %0d", n_lat3,
              n_read5, n_read6);
-    $display("reference 0 dropped past the deadline %0d times", n_drop_ref0_old);
+    $display(
+        "reference 0: largest D of its send decision %0d, dropped past the deadline %0d times; abandons %0d (loads stopped %0d); ring reads %0d, samples to the derotator %0d",
+        max_d_ref0, n_drop_ref0_old, n_abandons, n_abandon_loads, n_reads, n_rot);
     if (n_sent_ref[1] < 10 || n_sent[1] < 50 || n_drop_old < 3 || n_restarts < 10 ||
-        n_nocfo < 3 || n_lat3 < 10)
+        n_nocfo < 3 || n_lat3 < 10 || n_abandon_loads < 3)
       fail("coverage of the directed cases not reached");
-    // reference 0 is kept while 1536 + cp_len + b <= 2032 (specification, "Configuration")
-    if (REF0_D <= D_MAX && n_sent_ref[0] < 10) fail("reference 0 sent fewer than 10 times");
-    if (REF0_D > D_MAX && (n_sent_ref[0] != 0 || n_drop_ref0_old < 10))
-      fail($sformatf(
-           "cp_len + b = %0d > 496: reference 0 sent %0d times, dropped old %0d times (always dropped)",
-           CP_LEN + B_OFF,
-           n_sent_ref[0],
-           n_drop_ref0_old
-           ));
-    if (REF0_D == D_MAX && max_d_decided != D_MAX)
-      fail("reference 0 at cp_len + b = 496 never sent at D = 2032");
+    // reference 0 is decided two clocks after every pulse with D = 1536 + cp_len + b + w
+    // <= 2032 (specification, "Framing", both reference windows in every state): never
+    // lost to the deadline, and at cp_len + b = 495 sent at D = 2032 exactly when a
+    // sample is presented in the pulse clock
+    if (n_sent_ref[0] < 10) fail("reference 0 sent fewer than 10 times");
+    if (n_drop_ref0_old != 0) fail("reference 0 dropped past the deadline");
+    if (REF0_D == D_MAX - 1 && max_d_ref0 != D_MAX)
+      fail("cp_len + b = 495: reference 0 never sent at D = 2032");
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "errors");
