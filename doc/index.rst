@@ -58,3 +58,4 @@ configuration struct, file list and tests, each usable alone:
 
    fft_framer/index
    agc_loop/index
+   chan_est/index

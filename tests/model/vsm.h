@@ -41,6 +41,15 @@ int vsm_gen_frame_after(unsigned int seed, double snr_db, double cfo_spacings, d
 /* truth of transient k of the stream; returns its class, -1 if there is none */
 int vsm_gen_transient_info(int k, int *start, int *len, double *level_db, double *tau, double *freq);
 int vsm_gen_sample(int k); /* {Q[11:0], I[11:0]} in bits 23..0 */
+/* Fixed preamble, off by default: with on != 0 every later frame takes its short
+ * symbol and element C from preamble_seed (the same for every frame) and its
+ * payload, taps and noise from its own seed. */
+void vsm_gen_fixed_preamble(int on, unsigned int preamble_seed);
+/* Truth of the latest frame: the QPSK symbol at bin (0 .. 511) of element C (part 0)
+ * or of payload symbol part (1 ..): bit 0 the sign of I, bit 1 of Q (1 = negative),
+ * -1 off the used subcarriers; the tap at delay d (0 .. 7). */
+int vsm_gen_symbol(int part, int bin);
+void vsm_gen_tap(int d, double *re, double *im);
 int vsm_gen_boundary(void);
 double vsm_gen_cfo(void);
 

@@ -1,7 +1,8 @@
 /* volley-sync reference model: frame and channel generator (specification,
  * "Reference model", Generator and Mains switching transients). Our own
  * pseudorandom preamble: four short symbols, element C (three copies), payload
- * symbols with a cyclic prefix; impulses, ringing and bursts on the noise floor. */
+ * symbols with a cyclic prefix; impulses, ringing and bursts on the noise floor.
+ * Optionally a fixed preamble, the same for every frame, and the frame's truth. */
 #include <math.h>
 #include <stdlib.h>
 
@@ -31,6 +32,21 @@ static int gen_cap;
 static int gen_truth_boundary = -1;
 static double gen_truth_cfo;
 
+/* Fixed preamble (off by default, so that every existing stream is unchanged): the
+ * short symbol and element C come from a generator of their own seed, the same for
+ * every frame; payload, taps and noise from the frame's seed. */
+static int gen_fixed_on;
+static unsigned int gen_fixed_seed;
+
+/* Truth of the latest frame: QPSK symbols by bin of element C (part 0) and of each
+ * payload symbol (part m >= 1), 0xFF off the used subcarriers, and the taps. */
+#define GEN_SYM_OFF 0xFFu
+static unsigned char *gen_sym;
+static int gen_sym_parts;
+static int gen_sym_cap;
+static double gen_tap_re[GEN_MAX_DELAY + 1];
+static double gen_tap_im[GEN_MAX_DELAY + 1];
+
 /* The truth of the transients of the current stream. */
 typedef struct {
     int cls, start, len;
@@ -41,9 +57,11 @@ static gen_tr_t *gen_tr;
 static int gen_tr_n;
 static int gen_tr_cap;
 
+/* A new stream: the truth of the previous one is gone. */
 static void tr_clear(void)
 {
     gen_tr_n = 0;
+    gen_sym_parts = 0;
 }
 
 static gen_tr_t *tr_add(void)
@@ -99,8 +117,11 @@ static void cbuf_free(cbuf_t *b)
 }
 
 /* One OFDM symbol: N-point inverse DFT of random QPSK on subcarriers
- * +-1 .. +-band, scaled to unit mean power, written at out[pos .. pos+N-1]. */
-static void ofdm_symbol(vsm_rng_t *rng, int n_pt, int band, double *out_re, double *out_im)
+ * +-1 .. +-band, scaled to unit mean power, written at out[pos .. pos+N-1]. With
+ * syms non-null, syms[bin] keeps the two sign bits of each used bin (N entries,
+ * GEN_SYM_OFF elsewhere); the draws are the same either way. */
+static void ofdm_symbol(vsm_rng_t *rng, int n_pt, int band, double *out_re, double *out_im,
+                        unsigned char *syms)
 {
     double xr[2 * GEN_LONG_BAND];
     double xi[2 * GEN_LONG_BAND];
@@ -108,6 +129,9 @@ static void ofdm_symbol(vsm_rng_t *rng, int n_pt, int band, double *out_re, doub
     int n_car = 0;
     int k, t;
     const double scale = 1.0 / sqrt((double)(2 * band));
+    if (syms)
+        for (k = 0; k < n_pt; k++)
+            syms[k] = GEN_SYM_OFF;
     for (k = -band; k <= band; k++) {
         uint64_t bits;
         if (k == 0)
@@ -116,6 +140,8 @@ static void ofdm_symbol(vsm_rng_t *rng, int n_pt, int band, double *out_re, doub
         xr[n_car] = (bits & 1u) ? -gen_sqrt1_2 : gen_sqrt1_2;
         xi[n_car] = (bits & 2u) ? -gen_sqrt1_2 : gen_sqrt1_2;
         bins[n_car] = (k + n_pt) % n_pt;
+        if (syms)
+            syms[bins[n_car]] = (unsigned char)bits;
         n_car++;
     }
     for (t = 0; t < n_pt; t++) {
@@ -164,7 +190,32 @@ static void make_taps(vsm_rng_t *rng, int n_taps, double *h_re, double *h_im)
     for (k = 0; k <= GEN_MAX_DELAY; k++) {
         h_re[k] *= norm;
         h_im[k] *= norm;
+        gen_tap_re[k] = h_re[k];
+        gen_tap_im[k] = h_im[k];
     }
+}
+
+/* Room for the truth of element C and n_payload symbols; on failure no truth is
+ * kept (the stream is unaffected). */
+static unsigned char *sym_alloc(int n_payload)
+{
+    int parts = 1 + n_payload;
+    if (parts > gen_sym_cap) {
+        unsigned char *p = (unsigned char *)realloc(gen_sym, (size_t)parts * GEN_LONG_N);
+        if (!p) {
+            gen_sym_parts = 0;
+            return 0;
+        }
+        gen_sym = p;
+        gen_sym_cap = parts;
+    }
+    gen_sym_parts = parts;
+    return gen_sym;
+}
+
+static unsigned char *sym_part(int part)
+{
+    return (gen_sym && part < gen_sym_parts) ? gen_sym + (size_t)part * GEN_LONG_N : 0;
 }
 
 static int32_t quantize(double v)
@@ -231,6 +282,8 @@ static int gen_frame_core(vsm_rng_t *rng, double snr_db, double cfo_spacings, do
     cbuf_t sig;
     double h_re[GEN_MAX_DELAY + 1], h_im[GEN_MAX_DELAY + 1];
     double sym_re[GEN_LONG_N], sym_im[GEN_LONG_N];
+    vsm_rng_t pre_rng;
+    vsm_rng_t *pre = gen_fixed_on ? &pre_rng : rng;
     int total, pos, k, c, m;
     if (lead_in < 0)
         lead_in = 0;
@@ -244,20 +297,23 @@ static int gen_frame_core(vsm_rng_t *rng, double snr_db, double cfo_spacings, do
             n_payload * (GEN_LONG_N + VSM_CP_LEN) + GEN_TAIL;
     cbuf_init(&sig, total);
     pos = lead_in;
-    ofdm_symbol(rng, GEN_SHORT_N, GEN_SHORT_BAND, sym_re, sym_im);
+    sym_alloc(n_payload);
+    if (gen_fixed_on)
+        vsm_rng_seed(&pre_rng, (uint64_t)gen_fixed_seed);
+    ofdm_symbol(pre, GEN_SHORT_N, GEN_SHORT_BAND, sym_re, sym_im, 0);
     for (c = 0; c < GEN_N_SHORT; c++)
         for (k = 0; k < GEN_SHORT_N; k++, pos++) {
             sig.re[pos] = sym_re[k];
             sig.im[pos] = sym_im[k];
         }
-    ofdm_symbol(rng, GEN_LONG_N, GEN_LONG_BAND, sym_re, sym_im);
+    ofdm_symbol(pre, GEN_LONG_N, GEN_LONG_BAND, sym_re, sym_im, sym_part(0));
     for (c = 0; c < GEN_N_C; c++)
         for (k = 0; k < GEN_LONG_N; k++, pos++) {
             sig.re[pos] = sym_re[k];
             sig.im[pos] = sym_im[k];
         }
     for (m = 0; m < n_payload; m++) {
-        ofdm_symbol(rng, GEN_LONG_N, GEN_LONG_BAND, sym_re, sym_im);
+        ofdm_symbol(rng, GEN_LONG_N, GEN_LONG_BAND, sym_re, sym_im, sym_part(1 + m));
         for (k = GEN_LONG_N - VSM_CP_LEN; k < GEN_LONG_N; k++, pos++) {
             sig.re[pos] = sym_re[k];
             sig.im[pos] = sym_im[k];
@@ -546,7 +602,7 @@ int vsm_gen_short_only(unsigned int seed, double snr_db, double cfo_spacings, do
     vsm_rng_seed(&rng, (uint64_t)seed);
     cbuf_init(&sig, total);
     pos = lead_in;
-    ofdm_symbol(&rng, GEN_SHORT_N, GEN_SHORT_BAND, sym_re, sym_im);
+    ofdm_symbol(&rng, GEN_SHORT_N, GEN_SHORT_BAND, sym_re, sym_im, 0);
     for (c = 0; c < GEN_N_SHORT; c++)
         for (k = 0; k < GEN_SHORT_N; k++, pos++) {
             sig.re[pos] = sym_re[k];
@@ -590,4 +646,27 @@ const int32_t *vsm_gen_stream_i(void)
 const int32_t *vsm_gen_stream_q(void)
 {
     return gen_q;
+}
+
+void vsm_gen_fixed_preamble(int on, unsigned int preamble_seed)
+{
+    gen_fixed_on = on != 0;
+    gen_fixed_seed = preamble_seed;
+}
+
+int vsm_gen_symbol(int part, int bin)
+{
+    const unsigned char *p = (part >= 0 && bin >= 0 && bin < GEN_LONG_N) ? sym_part(part) : 0;
+    if (!p || p[bin] == GEN_SYM_OFF)
+        return -1;
+    return (int)p[bin];
+}
+
+void vsm_gen_tap(int d, double *re, double *im)
+{
+    int in = d >= 0 && d <= GEN_MAX_DELAY;
+    if (re)
+        *re = in ? gen_tap_re[d] : 0.0;
+    if (im)
+        *im = in ? gen_tap_im[d] : 0.0;
 }

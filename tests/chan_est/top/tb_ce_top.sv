@@ -1,0 +1,930 @@
+// chan_est top-level bench (chan_est specification, "Verification"): the whole block
+// against the clock-by-clock reference model, every output compared in every clock;
+// the stream, load and consumer drivers draw from the model's PRNG on named seeds.
+// +test= frames, errors, stall, reset, load, rate or random.
+
+module tb_ce_top
+  import cem_dpi_pkg::*;
+  import ce_tb_pkg::*;
+;
+
+  localparam ce_pkg::ce_cfg_t CFG = ce_pkg::CE_CFG_DEFAULT;
+  localparam int HALF_PERIOD = 5;
+  localparam int MAX_REPORTED = 40;
+  localparam int MAX_ERRORS = 400;
+  localparam longint MAX_CLOCKS = 64'd30_000_000;
+  localparam int SWEEP_CLKS = 512;  // the table sweep after reset
+  localparam int CLEAR_CLKS = 513;  // a clear transfer to ld_ready_o high
+  localparam int TABLE_CLKS = 17_920;  // 512 non-zero entries (specification, "Targets")
+  localparam int EST_LAT = 8;  // estimate's last bin after reference 1's last
+  localparam int Q_LAT_REF = 12;  // quality strobe after reference 1's last
+  localparam int REPLAY_HOLD = 512;  // the framer held back by one replay, at most
+
+  // ---------------------------------------------------------------- signals
+  logic                                clk;
+  logic                                rst_n;
+  logic                                in_valid;
+  logic                                in_ready;
+  logic signed [   ce_pkg::DATA_W-1:0] in_i;
+  logic signed [   ce_pkg::DATA_W-1:0] in_q;
+  logic        [    ce_pkg::BIN_W-1:0] in_bin;
+  logic                                in_last;
+  logic                                in_kind;
+  logic        [    ce_pkg::IDX_W-1:0] in_index;
+  logic        [ ce_pkg::IN_EXP_W-1:0] in_exp;
+  logic        [                  1:0] ref_windows;
+  logic                                ld_valid;
+  logic                                ld_ready;
+  logic                                ld_clear;
+  logic        [    ce_pkg::BIN_W-1:0] ld_bin;
+  logic signed [    ce_pkg::REF_W-1:0] ld_i;
+  logic signed [    ce_pkg::REF_W-1:0] ld_q;
+  logic                                ld_busy;
+  logic                                tbl_complete;
+  logic        [   ce_pkg::NBIN_W-1:0] tbl_count;
+  logic                                out_valid;
+  logic                                out_ready;
+  logic signed [   ce_pkg::DATA_W-1:0] out_i;
+  logic signed [   ce_pkg::DATA_W-1:0] out_q;
+  logic        [    ce_pkg::BIN_W-1:0] out_bin;
+  logic                                out_last;
+  logic        [   ce_pkg::KIND_W-1:0] out_kind;
+  logic        [    ce_pkg::IDX_W-1:0] out_index;
+  logic signed [ce_pkg::OUT_EXP_W-1:0] out_exp;
+  logic                                out_mask;
+  logic                                q_valid;
+  logic signed [    ce_pkg::LVL_W-1:0] q_signal;
+  logic signed [    ce_pkg::LVL_W-1:0] q_noise;
+  logic signed [    ce_pkg::LVL_W-1:0] q_snr;
+  logic        [   ce_pkg::NBIN_W-1:0] q_bins;
+  logic                                clr;
+  logic        [         CEM_NCNT-1:0] flags;
+  logic        [    ce_pkg::CNT_W-1:0] counts       [CEM_NCNT];
+  logic                                busy;
+
+  chan_est #(
+      .CFG(CFG)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid_i      (in_valid),
+      .in_ready_o      (in_ready),
+      .in_i_i          (in_i),
+      .in_q_i          (in_q),
+      .in_bin_i        (in_bin),
+      .in_last_i       (in_last),
+      .in_kind_i       (in_kind),
+      .in_index_i      (in_index),
+      .in_exp_i        (in_exp),
+      .ref_windows_i   (ref_windows),
+      .ld_valid_i      (ld_valid),
+      .ld_ready_o      (ld_ready),
+      .ld_clear_i      (ld_clear),
+      .ld_bin_i        (ld_bin),
+      .ld_i_i          (ld_i),
+      .ld_q_i          (ld_q),
+      .ld_busy_o       (ld_busy),
+      .tbl_complete_o  (tbl_complete),
+      .tbl_count_o     (tbl_count),
+      .out_valid_o     (out_valid),
+      .out_ready_i     (out_ready),
+      .out_i_o         (out_i),
+      .out_q_o         (out_q),
+      .out_bin_o       (out_bin),
+      .out_last_o      (out_last),
+      .out_kind_o      (out_kind),
+      .out_index_o     (out_index),
+      .out_exp_o       (out_exp),
+      .out_mask_o      (out_mask),
+      .q_valid_o       (q_valid),
+      .q_signal_o      (q_signal),
+      .q_noise_o       (q_noise),
+      .q_snr_o         (q_snr),
+      .q_bins_o        (q_bins),
+      .clr_i           (clr),
+      .noest_o         (flags[CEM_CNT_NOEST]),
+      .single_o        (flags[CEM_CNT_SINGLE]),
+      .incomplete_o    (flags[CEM_CNT_INCOMPLETE]),
+      .ldframe_o       (flags[CEM_CNT_LDFRAME]),
+      .missing_o       (flags[CEM_CNT_MISSING]),
+      .noest_cnt_o     (counts[CEM_CNT_NOEST]),
+      .single_cnt_o    (counts[CEM_CNT_SINGLE]),
+      .incomplete_cnt_o(counts[CEM_CNT_INCOMPLETE]),
+      .ldframe_cnt_o   (counts[CEM_CNT_LDFRAME]),
+      .missing_cnt_o   (counts[CEM_CNT_MISSING]),
+      .busy_o          (busy)
+  );
+
+  initial clk = 1'b0;
+  always #(HALF_PERIOD) clk = ~clk;
+
+  // ---------------------------------------------------------------- bench state
+  stream_src src = new();
+  consumer cons = new();
+  load_drv ldr = new();
+  longint clock_count = 0;
+  int n_errors = 0;
+  bit clr_next = 1'b0;
+  int nref = 2;
+  string test_name = "frames";
+  // what the drivers did in the clock just driven
+  bit in_taken_now;
+  stream_val_t in_val_now;
+  bit ld_taken_now;
+  load_xfer_t ld_val_now;
+  // figures
+  longint t_ref1_last = -1;  // clock reference 1's last bin was taken
+  longint worst_est_lat = 0;
+  longint worst_q_lat = 0;
+  int n_est_lat = 0;
+  int n_q_lat = 0;
+  longint held_run = 0;  // clocks in a row with in_valid high and in_ready low
+  longint held_worst = 0;
+  longint held_total = 0;
+  longint values_in = 0;
+  longint values_out = 0;
+  int windows_out[4];
+  int n_replays = 0;
+  bit was_replay = 1'b0;
+  bit est_pending = 1'b0;
+  bit q_pending = 1'b0;
+  bit ev_seen[CEM_NCNT];
+  bit clr_on_event = 1'b0;
+  int clr_with_event = 0;
+  // the table as loaded (bench side, for generating meaningful windows)
+  int tbl_a[N];
+  int tbl_b[N];
+  // output window monitor: the stream convention at the output
+  int mon_n = 0;
+  int mon_kind = 0;
+  int mon_index = 0;
+  int mon_exp = 0;
+
+  function automatic void fail(input string msg);
+    n_errors++;
+    if (n_errors <= MAX_REPORTED)
+      $display("ERROR at clock %0d (time %0t): %s", clock_count, $time, msg);
+    if (n_errors >= MAX_ERRORS) begin
+      $display("TEST FAILED: %0d errors, stopped", n_errors);
+      $fatal(1, "errors");
+    end
+  endfunction
+
+  // ---------------------------------------------------------------- scoreboard
+  // Every output of the clock against the model's (ce_tb_pkg::check_outputs).
+  function automatic void compare();
+    ce_outs_t d;
+    string errs[$];
+    d.in_ready = in_ready;
+    d.out_valid = out_valid;
+    d.out_i = out_i;
+    d.out_q = out_q;
+    d.out_bin = out_bin;
+    d.out_last = out_last;
+    d.out_kind = out_kind;
+    d.out_index = out_index;
+    d.out_exp = out_exp;
+    d.out_mask = out_mask;
+    d.ld_ready = ld_ready;
+    d.ld_busy = ld_busy;
+    d.tbl_complete = tbl_complete;
+    d.tbl_count = tbl_count;
+    d.q_valid = q_valid;
+    d.q_signal = q_signal;
+    d.q_noise = q_noise;
+    d.q_snr = q_snr;
+    d.q_bins = q_bins;
+    d.flags = flags;
+    for (int k = 0; k < CEM_NCNT; k++) d.counts[k] = counts[k];
+    d.busy = busy;
+    check_outputs(d, errs);
+    foreach (errs[k]) fail(errs[k]);
+  endfunction
+
+  // The output stream's own convention, independent of the model: 512 values a window in
+  // bin order, last on bin 511, the meta constant over a window; estimates bounded.
+  function automatic void monitor(input bit ready_now);
+    if (!(rst_n && out_valid === 1'b1 && ready_now)) return;
+    values_out++;
+    if (mon_n == 0) begin
+      mon_kind  = int'(out_kind);
+      mon_index = int'(out_index);
+      mon_exp   = int'(out_exp);
+    end else if (int'(out_kind) != mon_kind || int'(out_index) != mon_index ||
+                 int'(out_exp) != mon_exp)
+      fail("meta changed inside an output window");
+    if (int'(out_bin) != mon_n) fail($sformatf("output bin %0d where %0d was due", out_bin, mon_n));
+    if (out_last !== (mon_n == N - 1)) fail($sformatf("out_last_o %b at bin %0d", out_last, mon_n));
+    if (int'(out_kind) == CEM_KIND_EST) begin
+      if (out_i > CEM_H_BOUND || out_i < -CEM_H_BOUND || out_q > CEM_H_BOUND ||
+          out_q < -CEM_H_BOUND)
+        fail($sformatf("estimate (%0d, %0d) beyond the bound", out_i, out_q));
+      if (out_mask && (out_i != 0 || out_q != 0)) fail("a masked estimate bin not zero");
+    end
+    mon_n++;
+    if (out_last || mon_n >= N) begin
+      windows_out[int'(out_kind)]++;
+      mon_n = 0;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------- one clock
+  // At the negative edge: the outputs of this clock against the model, the figures, then
+  // the inputs of this clock to the block and to the model.
+  function automatic void tick();
+    bit v_in;
+    stream_val_t v;
+    bit v_ld;
+    load_xfer_t x;
+    bit ready_now;
+    if (clock_count > MAX_CLOCKS) begin
+      $display("TEST FAILED: watchdog, %0d clocks", clock_count);
+      $fatal(1, "watchdog");
+    end
+    compare();
+    // the latencies after reference 1's last bin: the estimate's last bin and the
+    // quality strobe, each in the first clock it shows
+    if (rst_n && est_pending && out_valid === 1'b1 && out_last === 1'b1 &&
+        int'(out_kind) == CEM_KIND_EST) begin
+      longint lat = clock_count - t_ref1_last;
+      est_pending = 1'b0;
+      n_est_lat++;
+      if (lat > worst_est_lat) worst_est_lat = lat;
+    end
+    if (rst_n && q_pending && q_valid === 1'b1) begin
+      longint lat = clock_count - t_ref1_last;
+      q_pending = 1'b0;
+      n_q_lat++;
+      if (lat > worst_q_lat) worst_q_lat = lat;
+    end
+    for (int k = 0; k < CEM_NCNT; k++) if (cem_blk_count(k) > 0) ev_seen[k] = 1'b1;
+    // drivers
+    src.drive(rst_n && in_ready === 1'b1, v_in, v);
+    ldr.drive(rst_n && ld_ready === 1'b1, v_ld, x);
+    ready_now = cons.ready();
+    monitor(ready_now);
+    in_taken_now = v_in && rst_n && in_ready === 1'b1;
+    in_val_now = v;
+    ld_taken_now = v_ld && rst_n && ld_ready === 1'b1;
+    ld_val_now = x;
+    in_valid = v_in;
+    in_i = 16'(v.i);
+    in_q = 16'(v.q);
+    in_bin = 9'(v.bin);
+    in_last = v.last;
+    in_kind = v.kind;
+    in_index = 16'(v.index);
+    in_exp = 5'(v.exponent);
+    ld_valid = v_ld;
+    ld_clear = x.clear;
+    ld_bin = 9'(x.bin);
+    ld_i = 16'(x.a);
+    ld_q = 16'(x.b);
+    out_ready = ready_now;
+    // a clear of the flags in a clock where an event reaches them, when asked for
+    if (clr_on_event && cem_blk_events() != 0) begin
+      clr_next = 1'b1;
+      clr_on_event = 1'b0;
+      clr_with_event++;
+    end
+    clr = clr_next;
+    clr_next = 1'b0;
+    ref_windows = 2'(nref);
+    // figures of the input side
+    if (rst_n) begin
+      if (in_taken_now) begin
+        values_in++;
+        if (v.kind == 1'b0 && v.index != 0 && v.last) begin
+          t_ref1_last = clock_count;
+          est_pending = 1'b1;
+          q_pending   = 1'b1;
+        end
+      end
+      if (v_in && in_ready !== 1'b1) begin
+        held_run++;
+        held_total++;
+        if (held_run > held_worst) held_worst = held_run;
+      end else held_run = 0;
+      if (cem_blk_replay() != 0 && !was_replay) n_replays++;
+      was_replay = cem_blk_replay() != 0;
+    end
+    if (rst_n)
+      cem_blk_step(int'(v_in), v.i, v.q, v.bin, int'(v.last), int'(v.kind), v.index, v.exponent,
+                   nref, int'(v_ld), int'(x.clear), x.bin, x.a, x.b, int'(ready_now), int'(clr));
+    clock_count++;
+  endfunction
+
+  task automatic clocks(input int count);
+    repeat (count) begin
+      @(negedge clk);
+      tick();
+    end
+  endtask
+
+  // Reset in operation: rst_n low for a few clocks at a negative edge (the block resets
+  // at once, the model with it); the drivers keep what they offer.
+  task automatic reset_block(input int length);
+    @(negedge clk);
+    rst_n = 1'b0;
+    cem_blk_reset();
+    #1;
+    tick_in_reset();
+    repeat (length - 1) begin
+      @(negedge clk);
+      tick_in_reset();
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    tick();
+    mon_n = 0;
+    t_ref1_last = -1;
+  endtask
+
+  // A clock in reset: the outputs are the reset values (the model's reset state).
+  function automatic void tick_in_reset();
+    bit v_in;
+    stream_val_t v;
+    bit v_ld;
+    load_xfer_t x;
+    compare();
+    src.drive(1'b0, v_in, v);
+    ldr.drive(1'b0, v_ld, x);
+    in_valid  = v_in;
+    ld_valid  = v_ld;
+    out_ready = cons.ready();
+    clock_count++;
+  endfunction
+
+  task automatic wait_idle(input int limit = 200_000);
+    int waited = 0;
+    while (!(src.idle() && ldr.idle() && busy === 1'b0 && out_valid === 1'b0) && waited < limit) begin
+      clocks(1);
+      waited++;
+    end
+    if (waited >= limit) fail("the block did not become idle");
+    clocks(2);
+  endtask
+
+  task automatic wait_ld_idle(input int limit = 100_000);
+    int waited = 0;
+    while (!(ldr.idle() && ld_ready === 1'b1) && waited < limit) begin
+      clocks(1);
+      waited++;
+    end
+    if (waited >= limit) fail("the load port did not become ready");
+  endtask
+
+  // ---------------------------------------------------------------- scenario steps
+  function automatic void push_window(input bit kind, input int index, input int exponent,
+                                      input int vi[N], input int vq[N]);
+    for (int k = 0; k < N; k++) begin
+      stream_val_t v;
+      v.i = vi[k];
+      v.q = vq[k];
+      v.bin = k;
+      v.last = k == N - 1;
+      v.kind = kind;
+      v.index = index & 16'hFFFF;
+      v.exponent = exponent;
+      src.queue.push_back(v);
+    end
+  endfunction
+
+  function automatic void push_table(input int ta[N], input int tb[N], input bit shuffle);
+    int order[N];
+    for (int k = 0; k < N; k++) order[k] = k;
+    if (shuffle)
+      for (int k = N - 1; k > 0; k--) begin
+        int j = cem_rng_range(0, k);
+        int t = order[k];
+        order[k] = order[j];
+        order[j] = t;
+      end
+    for (int k = 0; k < N; k++) begin
+      load_xfer_t x;
+      x.clear = 1'b0;
+      x.bin = order[k];
+      x.a = ta[order[k]];
+      x.b = tb[order[k]];
+      ldr.queue.push_back(x);
+      tbl_a[order[k]] = ta[order[k]];
+      tbl_b[order[k]] = tb[order[k]];
+    end
+  endfunction
+
+  function automatic void push_clear();
+    load_xfer_t x;
+    x.clear = 1'b1;
+    x.bin = cem_rng_range(0, N - 1);
+    x.a = cem_rng_range(-32768, 32767);
+    x.b = cem_rng_range(-32768, 32767);
+    ldr.queue.push_back(x);
+  endfunction
+
+  function automatic void new_table(input int kind, input bit shuffle);
+    int ta[N];
+    int tb[N];
+    gen_table(kind, ta, tb);
+    push_clear();
+    push_table(ta, tb, shuffle);
+  endfunction
+
+  // One frame of windows: reference 0, reference 1 (as nref says) and payloads 1 .. n;
+  // kind 3 values are a channel times the loaded table with noise.
+  function automatic void push_frame(input int value_kind, input int n_payload, input bit with_ref0,
+                                     input bit with_ref1, input int first_payload);
+    real base_re[N];
+    real base_im[N];
+    int vi[N];
+    int vq[N];
+    real peak = real'(cem_rng_range(64, STORE_MAX - 2000));
+    real noise = peak * (0.001 + 0.1 * cem_rng_uniform());
+    gen_base(tbl_a, tbl_b, peak, base_re, base_im);
+    if (with_ref0) begin
+      gen_values(value_kind, base_re, base_im, noise, vi, vq);
+      push_window(1'b0, 0, cem_rng_range(0, 18), vi, vq);
+    end
+    if (with_ref1) begin
+      gen_values(value_kind, base_re, base_im, noise, vi, vq);
+      push_window(1'b0, 1, cem_rng_range(0, 18), vi, vq);
+    end
+    for (int p = 0; p < n_payload; p++) begin
+      gen_values(cem_rng_range(0, 3), base_re, base_im, noise, vi, vq);
+      push_window(1'b1, first_payload + p, cem_rng_range(0, 18), vi, vq);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------- tests
+  // frames: frames of every value kind after tables of every kind, random gaps and a
+  // consumer ready 90 % of the clocks; loads between frames.
+  task automatic test_frames(input string name);
+    src.gap_pct = 10;
+    cons.ready_pct = 90;
+    for (int t = 0; t < 4; t++) begin
+      new_table(t, t != 0);
+      wait_ld_idle();
+      for (int f = 0; f < 3; f++) begin
+        push_frame(f == 0 ? 3 : cem_rng_range(0, 3), cem_rng_range(1, 3), 1'b1, 1'b1, 1);
+        wait_idle();
+      end
+    end
+    // equal copies (SN = 0) and all-zero windows (SX = 0)
+    begin
+      int  vi[N];
+      int  vq[N];
+      real br[N];
+      real bi[N];
+      gen_values(0, br, bi, 0.0, vi, vq);
+      push_window(1'b0, 0, 5, vi, vq);
+      push_window(1'b0, 1, 5, vi, vq);
+      gen_values(2, br, bi, 0.0, vi, vq);
+      push_window(1'b0, 0, 0, vi, vq);
+      push_window(1'b0, 1, 18, vi, vq);
+      push_window(1'b1, 1, 0, vi, vq);
+      wait_idle();
+    end
+    // the estimate at its bound: references of magnitude just above 2^14 along 1 + j
+    // (|q| = 4096) and full-scale copies along the same direction: 16383
+    begin
+      int ta[N];
+      int tb[N];
+      int vi[N];
+      int vq[N];
+      for (int k = 0; k < N; k++) begin
+        ta[k] = (k % 2 == 0) ? 11586 : -11586;
+        tb[k] = (k % 3 == 0) ? -11586 : 11586;
+        vi[k] = ta[k] > 0 ? STORE_MAX : -STORE_MAX;
+        vq[k] = tb[k] > 0 ? STORE_MAX : -STORE_MAX;
+      end
+      push_clear();
+      push_table(ta, tb, 1'b0);
+      wait_ld_idle();
+      push_window(1'b0, 0, 7, vi, vq);
+      push_window(1'b0, 1, 7, vi, vq);
+      wait_idle();
+    end
+  endtask
+
+  // errors: every error case of the specification, each checked against the model, and
+  // each required to have happened at least once.
+  task automatic test_errors(input string name);
+    int  vi[N];
+    int  vq[N];
+    real br[N];
+    real bi[N];
+    src.gap_pct = 5;
+    cons.ready_pct = 95;
+    // payload before any estimate (after reset): noest
+    gen_values(0, br, bi, 0.0, vi, vq);
+    push_window(1'b1, 1, 3, vi, vq);
+    push_window(1'b1, 2, 3, vi, vq);
+    wait_idle();
+    // an estimate from an incomplete table (half loaded), then the rest of the table
+    begin
+      int ta[N];
+      int tb[N];
+      gen_table(0, ta, tb);
+      push_clear();
+      for (int k = 0; k < N / 2; k++) begin
+        load_xfer_t x;
+        x.clear = 1'b0;
+        x.bin = k;
+        x.a = ta[k];
+        x.b = tb[k];
+        ldr.queue.push_back(x);
+        tbl_a[k] = ta[k];
+        tbl_b[k] = tb[k];
+      end
+      wait_ld_idle();
+      push_frame(3, 1, 1'b1, 1'b1, 1);
+      wait_idle();
+      push_table(ta, tb, 1'b1);
+      wait_ld_idle();
+    end
+    // single reference, configured (nref = 1): EST1, single, no missing
+    nref = 1;
+    push_frame(3, 2, 1'b0, 1'b1, 1);
+    wait_idle();
+    // nref = 0: payload only, noest
+    nref = 0;
+    push_frame(3, 2, 1'b0, 1'b0, 1);
+    wait_idle();
+    nref = 3;  // acts as 2
+    // reference 0 dropped by the framer: EST1, single, missing
+    push_frame(3, 1, 1'b0, 1'b1, 1);
+    wait_idle();
+    // reference 1 dropped: the replay of reference 0, single, missing 1 + (n - 1)
+    push_frame(3, 2, 1'b1, 1'b0, 1);
+    wait_idle();
+    push_frame(3, 1, 1'b1, 1'b0, 3);
+    wait_idle();
+    // reference 0 replaced by a newer one (reference 1 of the older missing)
+    push_frame(3, 0, 1'b1, 1'b0, 1);
+    push_frame(3, 2, 1'b1, 1'b1, 1);
+    wait_idle();
+    // payload windows missing inside a frame, and a frame lost before its payloads
+    push_frame(3, 1, 1'b1, 1'b1, 1);
+    push_frame(3, 1, 1'b0, 1'b0, 4);
+    push_frame(3, 1, 1'b0, 1'b0, 5);
+    wait_idle();
+    // a new frame whose references are all missing (index steps back), then continues
+    push_frame(3, 2, 1'b0, 1'b0, 2);
+    wait_idle();
+    // payload index wrap: 65535 then 0 (delta 1) continues
+    push_frame(3, 1, 1'b1, 1'b1, 65534);
+    push_frame(3, 2, 1'b0, 1'b0, 65535);
+    wait_idle();
+    // a load during a frame (value transfers and a clear between the references)
+    nref = 2;
+    push_frame(3, 1, 1'b1, 1'b0, 1);
+    begin
+      int waited = 0;
+      while (cem_blk_frame_state() != 1 && waited < 100_000) begin
+        clocks(1);
+        waited++;
+      end
+      for (int k = 0; k < 4; k++) begin
+        load_xfer_t x;
+        x.clear = 1'b0;
+        x.bin = cem_rng_range(0, N - 1);
+        x.a = cem_rng_range(-32768, 32767);
+        x.b = cem_rng_range(-32768, 32767);
+        ldr.queue.push_back(x);
+      end
+    end
+    push_frame(3, 1, 1'b0, 1'b1, 1);
+    wait_idle();
+    // a clear during an estimate pass: bins not yet swept read as unloaded
+    push_frame(3, 0, 1'b1, 1'b0, 1);
+    begin
+      int waited = 0;
+      src.burst = 1'b1;
+      while (cem_blk_frame_state() != 1 && waited < 100_000) begin
+        clocks(1);
+        waited++;
+      end
+      push_frame(3, 1, 1'b0, 1'b1, 1);
+      waited = 0;
+      while (cem_blk_est_pass() == 0 && waited < 100_000) begin
+        clocks(1);
+        waited++;
+      end
+      clocks(100);
+      push_clear();
+      wait_idle();
+      src.burst = 1'b0;
+    end
+    new_table(0, 1'b0);
+    wait_ld_idle();
+    // clr_i alone, and in the clock an event reaches the flags (the event is kept)
+    push_frame(3, 1, 1'b0, 1'b0, 7);
+    wait_idle();
+    clr_next = 1'b1;
+    clocks(1);
+    for (int c = 0; c < 8; c++) begin
+      clr_on_event = 1'b1;
+      push_frame(3, 1, c % 2 == 0, 1'b0, 100 + 3 * c);
+      wait_idle();
+    end
+    if (clr_with_event < 8) fail($sformatf("clr_i with an event only %0d times", clr_with_event));
+    // saturating counts: 300 payload windows, each a new frame without references
+    src.gap_pct = 0;
+    cons.ready_pct = 100;
+    for (int p = 0; p < 300; p++) begin
+      gen_values(0, br, bi, 0.0, vi, vq);
+      push_window(1'b1, 40000 + (p % 2) * 20000, 0, vi, vq);
+      if (src.queue.size() > 4 * N) clocks(2 * N);
+    end
+    wait_idle();
+    // every event happened
+    for (int k = 0; k < CEM_NCNT; k++)
+      if (!ev_seen[k]) fail($sformatf("event %0d never counted", k));
+    if (cem_blk_count(CEM_CNT_NOEST) != 255) fail("noest count did not saturate at 255");
+    if (n_replays < 3) fail($sformatf("%0d replays, at least 3 due", n_replays));
+  endtask
+
+  // stall: long consumer stalls (up to 3,000 clocks), also during replays and loads.
+  task automatic test_stall(input string name);
+    src.gap_pct = 3;
+    cons.ready_pct = 70;
+    cons.stall_pct = 20;
+    cons.stall_max = 3000;
+    ldr.gap_pct = 50;
+    new_table(cem_rng_range(0, 3), 1'b1);
+    for (int f = 0; f < 6; f++) begin
+      push_frame(3, cem_rng_range(1, 3), 1'b1, f % 3 != 1, 1);
+      if (f == 2) new_table(cem_rng_range(0, 3), 1'b1);
+      wait_idle(2_000_000);
+    end
+  endtask
+
+  // reset: rst_n in operation at random points: in windows, in replays, in loads and in
+  // the sweep.
+  task automatic test_reset(input string name);
+    src.gap_pct = 5;
+    cons.ready_pct = 90;
+    for (int r = 0; r < 12; r++) begin
+      new_table(cem_rng_range(0, 3), 1'b0);
+      if (r % 3 == 0) clocks(cem_rng_range(1, 600));
+      else wait_ld_idle();
+      push_frame(3, 2, 1'b1, r % 4 != 2, 1);
+      clocks(cem_rng_range(1, 2500));
+      reset_block(cem_rng_range(1, 4));
+      // the rest of a window cut by the reset is dropped; let the drivers finish
+      clocks(cem_rng_range(0, 300));
+      ldr.queue = {};  // what is offered stays offered until taken
+      wait_idle(400_000);
+    end
+    new_table(0, 1'b0);
+    wait_ld_idle();
+    push_frame(3, 2, 1'b1, 1'b1, 1);
+    wait_idle();
+  endtask
+
+  // load: the table load time (17,920 clocks for 512 non-zero entries after the sweep),
+  // the clear (513 clocks) and the sweep after reset (512), then loads contending with
+  // reference windows.
+  task automatic test_load(input string name);
+    longint t0;
+    longint t_table;
+    longint t_clear;
+    longint t_sweep;
+    int ta[N];
+    int tb[N];
+    cons.ready_pct = 100;
+    // sweep after reset
+    reset_block(2);
+    t0 = clock_count - 1;
+    while (ld_ready !== 1'b1 && clock_count - t0 < 4000) clocks(1);
+    t_sweep = clock_count - 1 - t0;
+    // clear
+    push_clear();
+    while (!ldr.idle()) clocks(1);
+    t0 = clock_count - 1;
+    clocks(1);
+    while (ld_ready !== 1'b1 && clock_count - t0 < 4000) clocks(1);
+    t_clear = clock_count - 1 - t0;
+    // a full table of non-zero entries, each offered while ld_ready_o is high: from the
+    // first transfer taken to ld_ready_o high after the last
+    gen_table(1, ta, tb);
+    for (int k = 0; k < N; k++) if (ta[k] == 0 && tb[k] == 0) ta[k] = 1;
+    push_table(ta, tb, 1'b1);
+    clocks(1);
+    while (!ld_taken_now) clocks(1);
+    t0 = clock_count - 1;
+    while (!ldr.idle()) clocks(1);
+    clocks(1);
+    while (ld_ready !== 1'b1) clocks(1);
+    t_table = clock_count - 1 - t0;
+    $display(
+        "ce_top_load %s: sweep after reset %0d clocks (specification %0d), clear %0d (%0d), full table %0d clocks (target %0d)",
+        name, t_sweep, SWEEP_CLKS, t_clear, CLEAR_CLKS, t_table, TABLE_CLKS);
+    if (t_sweep != SWEEP_CLKS) fail("sweep after reset");
+    if (t_clear != CLEAR_CLKS) fail("clear time");
+    if (t_table > TABLE_CLKS) fail("full table above its target");
+    if (tbl_complete !== 1'b1) fail("table not complete after 512 entries");
+    // zero entries, powers of two, extremes; loads while reference windows stream
+    gen_table(3, ta, tb);
+    push_table(ta, tb, 1'b1);
+    src.gap_pct = 20;
+    for (int f = 0; f < 4; f++) push_frame(3, 1, 1'b1, 1'b1, 1);
+    wait_idle(400_000);
+    gen_table(2, ta, tb);
+    push_table(ta, tb, 1'b0);
+    for (int f = 0; f < 3; f++) push_frame(3, 1, 1'b1, 1'b1, 1);
+    wait_idle(400_000);
+  endtask
+
+  // rate: windows back to back at one value per clock, consumer always ready: the block
+  // never holds the framer back except for a replay, the estimate's last bin 8 clocks and
+  // the quality strobe 12 clocks after reference 1's last; then the framer's sustained
+  // pace of one window per 4,662 clocks.
+  task automatic test_rate(input string name);
+    longint t0;
+    longint n0;
+    longint held0;
+    cons.ready_pct = 100;
+    src.gap_pct = 0;
+    new_table(0, 1'b0);
+    wait_ld_idle();
+    clocks(10);
+    t0 = clock_count;
+    n0 = values_in;
+    held0 = held_total;
+    for (int f = 0; f < 40; f++) begin
+      push_frame(3, 4, 1'b1, 1'b1, 1);
+      while (src.queue.size() > 8 * N) clocks(N);
+    end
+    while (!src.idle()) clocks(1);
+    $display("ce_top_rate %s: %0d values in %0d clocks back to back, held back %0d clocks", name,
+             values_in - n0, clock_count - t0, held_total - held0);
+    if (held_total != held0) fail("the block held the stream back with its consumer ready");
+    if (values_in - n0 != 40 * 6 * N) fail("values lost");
+    wait_idle();
+    // the framer's sustained pace: one window every 4,662 clocks for 60 windows
+    t0 = clock_count;
+    for (int w = 0; w < 60; w++) begin
+      longint start = clock_count;
+      push_frame(3, 0, w % 2 == 0, w % 2 == 1, 1);
+      while (clock_count - start < 4662) clocks(1);
+    end
+    wait_idle();
+    // a replay holds the stream at most its 512 clocks
+    held0 = held_total;
+    held_worst = 0;
+    push_frame(3, 3, 1'b1, 1'b0, 1);
+    wait_idle();
+    $display(
+        "ce_top_rate %s: replay held the stream back %0d clocks in a row (%0d in all), limit %0d",
+        name, held_worst, held_total - held0, REPLAY_HOLD);
+    if (held_worst > REPLAY_HOLD) fail("a replay held the stream back beyond 512 clocks");
+    $display(
+        "ce_top_rate %s: estimate latency %0d clocks at worst over %0d (target %0d), quality strobe %0d over %0d (target %0d)",
+        name, worst_est_lat, n_est_lat, EST_LAT, worst_q_lat, n_q_lat, Q_LAT_REF);
+    if (n_est_lat == 0 || worst_est_lat != EST_LAT) fail("estimate latency");
+    if (n_q_lat == 0 || worst_q_lat != Q_LAT_REF) fail("quality strobe latency");
+  endtask
+
+  // random: everything at once, long.
+  task automatic test_random(input string name);
+    src.gap_pct = cem_rng_range(0, 30);
+    cons.ready_pct = cem_rng_range(50, 100);
+    cons.stall_pct = 5;
+    cons.stall_max = 600;
+    ldr.gap_pct = 30;
+    for (int f = 0; f < 16; f++) begin
+      case (cem_rng_range(
+          0, 9
+      ))
+        0: new_table(cem_rng_range(0, 3), cem_rng_range(0, 1));
+        1: nref = cem_rng_range(0, 3);
+        2: clr_next = 1'b1;
+        default: ;
+      endcase
+      push_frame(cem_rng_range(0, 3), cem_rng_range(0, 4), cem_rng_range(0, 5) != 0, cem_rng_range(
+                 0, 5) != 0, cem_rng_range(0, 3) == 0 ? cem_rng_range(1, 65535) : 1);
+      if (cem_rng_range(0, 7) == 0) begin
+        clocks(cem_rng_range(1, 3000));
+        reset_block(cem_rng_range(1, 3));
+        ldr.queue = {};  // what is offered stays offered until taken
+      end
+      if (cem_rng_range(0, 1) == 0) wait_idle(2_000_000);
+      else while (src.queue.size() > 2 * N) clocks(64);
+    end
+    wait_idle(2_000_000);
+  endtask
+
+  // ---------------------------------------------------------------- main
+  initial run();
+
+  task automatic run();
+    string names[$];
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    ld_valid = 1'b0;
+    out_ready = 1'b1;
+    clr = 1'b0;
+    ref_windows = 2'd2;
+    in_i = '0;
+    in_q = '0;
+    in_bin = '0;
+    in_last = 1'b0;
+    in_kind = 1'b0;
+    in_index = '0;
+    in_exp = '0;
+    ld_clear = 1'b0;
+    ld_bin = '0;
+    ld_i = '0;
+    ld_q = '0;
+    for (int k = 0; k < N; k++) begin
+      tbl_a[k] = 0;
+      tbl_b[k] = 0;
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "frames";
+    read_cases({"ce_top_", test_name}, names);
+    cem_blk_reset();
+    repeat (3) @(negedge clk);
+    foreach (names[n]) begin
+      $display("ce_top_%s: seed name %s", test_name, names[n]);
+      cem_rng_seed(cem_seed(names[n]));
+      nref = 2;
+      src  = new();
+      cons = new();
+      ldr  = new();
+      reset_block(3);
+      case (test_name)
+        "frames": test_frames(names[n]);
+        "errors": test_errors(names[n]);
+        "stall":  test_stall(names[n]);
+        "reset":  test_reset(names[n]);
+        "load":   test_load(names[n]);
+        "rate":   test_rate(names[n]);
+        "random": test_random(names[n]);
+        default:  fail($sformatf("unknown test %s", test_name));
+      endcase
+    end
+    $display(
+        "ce_top_%s: %0d clocks, %0d values in, %0d out; windows out: %0d payload, %0d estimate; %0d replays; counts noest %0d single %0d incomplete %0d ldframe %0d missing %0d",
+        test_name, clock_count, values_in, values_out, windows_out[CEM_KIND_PAY],
+        windows_out[CEM_KIND_EST], n_replays, counts[CEM_CNT_NOEST], counts[CEM_CNT_SINGLE],
+        counts[CEM_CNT_INCOMPLETE], counts[CEM_CNT_LDFRAME], counts[CEM_CNT_MISSING]);
+    if (windows_out[CEM_KIND_EST] == 0) fail("no estimate window came out");
+    // the cover points of the test plan: all counted, those of this test required
+    begin
+      int need[$];
+      case (test_name)
+        "frames":
+        need = '{
+            CEM_CV_EST2,
+            CEM_CV_ADV_LOW,
+            CEM_CV_IN_FULL,
+            CEM_CV_SX_NONPOS,
+            CEM_CV_SN_ZERO,
+            CEM_CV_SHIFT_BIG,
+            CEM_CV_H_BIG
+        };
+        "errors":
+        need = '{
+            CEM_CV_REPLAY,
+            CEM_CV_EST1,
+            CEM_CV_REF0_AGAIN,
+            CEM_CV_CLR_EVENT,
+            CEM_CV_SAT,
+            CEM_CV_NEW_FRAME,
+            CEM_CV_PAY_GAP,
+            CEM_CV_INDEX_WRAP,
+            CEM_CV_INCOMPLETE,
+            CEM_CV_UNSWEPT,
+            CEM_CV_CLEAR_FRAME,
+            CEM_CV_LD_WR_PASS
+        };
+        "stall": need = '{CEM_CV_ADV_LOW, CEM_CV_IN_FULL, CEM_CV_REPLAY};
+        "reset": need = '{CEM_CV_NONE, CEM_CV_UNSWEPT};
+        "load":
+        need = '{
+            CEM_CV_ZERO_ENTRY,
+            CEM_CV_RELOAD,
+            CEM_CV_FMIN_DOWN,
+            CEM_CV_LD_RD_WAIT,
+            CEM_CV_SQ_WAIT,
+            CEM_CV_LD_WR_PASS
+        };
+        "rate": need = '{CEM_CV_EST2, CEM_CV_REPLAY};
+        default: need = {};
+      endcase
+      for (int k = 0; k < CEM_NCV; k++)
+      $display("ce_top_%s: cover %0d %s: %0d", test_name, k, cem_cover_name(k), cem_blk_cover(k));
+      foreach (need[k])
+      if (cem_blk_cover(need[k]) == 0)
+        fail($sformatf("cover point %s not hit", cem_cover_name(need[k])));
+    end
+    if (n_errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", n_errors);
+      $fatal(1, "errors");
+    end
+  endtask
+
+endmodule
