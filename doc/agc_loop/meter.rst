@@ -67,11 +67,23 @@ in its frame cycle 4 with both flags and E (36 bits). A clip_over event
 that is not a win_end carries the partial sum, which agc_log converts
 like any other; the controller does not use that level.
 
-A gain change (``restart_i``, frame cycle 7 of the deciding sample)
-loads the blanking counter with ``blank_len`` and clears the window at
-the end of that clock. So after a change at sample n, samples n+1 to
-n+blank_len are blanked and the next window starts with sample
-n+blank_len+1 at the earliest.
+A restart (``restart_i``) loads the blanking counter with ``blank_len``
+and clears the window at the end of its clock. It comes from a gain
+change (frame cycle 7 of the deciding sample) or from a host load (any
+clock). So after a change at sample n, samples n+1 to n+blank_len are
+blanked and the next window starts with sample n+blank_len+1 at the
+earliest.
+
+A restart also abandons the sample in the pipeline, if any: its
+remaining multiplier requests, accumulations and its event are
+cancelled (the stage flags and the request register are cleared at the
+end of the restart clock), and a sample whose frame cycle 0 is the
+restart clock itself is neither measured nor counted toward the
+blanking (the load of ``blank_len`` wins). A change restarts in frame
+cycle 7, when no sample is in the pipeline and none can be in cycle 0,
+so only a load ever abandons one. An event already passed to agc_log
+(frame cycles 4 to 6) still leaves the converter; the controller
+discards it (section *Interface*, "Host gain load").
 
 Energy arithmetic
 -----------------

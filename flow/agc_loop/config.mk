@@ -11,9 +11,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export CORNERS = slow fast
 
-# About 36,000 um2 of cells after synthesis (the multiplier is a third of it);
-# a 270 um core holds them at about half utilization. The power ring wants the
-# core 20 um inside the die.
+# About 43,500 um2 of cells after synthesis (the multiplier is about a quarter of
+# it); a 270 um core holds them at about 60 % utilization. The power ring wants
+# the core 20 um inside the die.
 export DIE_AREA = 0 0 310 310
 export CORE_AREA = 20 20 290 290
 export PLACE_DENSITY = 0.60

@@ -1,7 +1,7 @@
 // agc_loop energy meter: classifies every accepted sample (blanked, idle under hold
 // or disable, counted), sums I^2 + Q^2 of the counted ones exactly over the window
-// on the shared multiplier, counts clipped samples, and reports an event in frame
-// cycle 4 (specification, "Energy meter and level").
+// on the shared multiplier, counts clipped samples, reports an event in frame cycle
+// 4, and restarts on a gain change or a load (specification, "Energy meter and level").
 
 module agc_meter
   import agc_pkg::*;
@@ -115,6 +115,7 @@ module agc_meter
 
   // Frame pipeline of a counted sample and its multiplier requests: {I, I} drives
   // the multiplier in cycle 1, {Q, Q} in cycle 2 (the front end holds the sample).
+  // A restart abandons the sample in flight: only a load can find one there.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_q     <= '0;
@@ -122,6 +123,9 @@ module agc_meter
       first_q     <= 1'b0;
       win_end_q   <= 1'b0;
       clip_over_q <= 1'b0;
+    end else if (restart_i) begin
+      stage_q <= '0;
+      req_q   <= '0;
     end else begin
       stage_q <= {stage_q[STAGE_N-1:1], counted};
       req_q   <= '0;
@@ -173,13 +177,15 @@ module agc_meter
   a_one_sample_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) smp_i.valid |-> stage_q == '0)
   else $error("agc_meter: a sample accepted while another is in the pipeline");
-  a_restart_not_with_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) restart_i |-> !smp_i.valid && stage_q == '0)
-  else $error("agc_meter: restart while a sample is in the pipeline");
-  // The gain changes (restart_i) only outside blanking.
-  a_change_outside_blanking :
-  assert property (@(posedge clk) disable iff (!rst_n) restart_i |-> blank_q == '0)
-  else $error("agc_meter: gain change during blanking");
+  // A restart leaves nothing of the abandoned sample: no request, no stage, no event.
+  a_restart_abandons :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart_i |=> stage_q == '0 && !mul_req_o.valid && !meas_o.valid)
+  else $error("agc_meter: a sample survived a restart");
+  a_restart_blanks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart_i |=> blank_q == BLANK_LEN && cnt_q == '0 && clip_cnt_q == '0)
+  else $error("agc_meter: restart did not load blanking or clear the window");
   a_no_count_while_blank :
   assert property (@(posedge clk) disable iff (!rst_n) blank_q != '0 |-> !counted)
   else $error("agc_meter: sample measured during blanking");
@@ -192,19 +198,6 @@ module agc_meter
   a_blank_bound :
   assert property (@(posedge clk) disable iff (!rst_n) blank_q <= BLANK_LEN)
   else $error("agc_meter: blanking counter out of range");
-  // Events of the last three clocks, reset, so no check reaches back before reset.
-  logic [CYC_OUT-CYC_MEAS-1:0] chk_ev_q;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_ev_q <= '0;
-    end else begin
-      chk_ev_q <= {chk_ev_q[CYC_OUT-CYC_MEAS-2:0], meas_o.valid};
-    end
-  end
-
-  a_restart_after_event :
-  assert property (@(posedge clk) disable iff (!rst_n) restart_i |-> chk_ev_q[CYC_OUT-CYC_MEAS-1])
-  else $error("agc_meter: restart without an event three clocks before");
   // A window of N samples holds at most N * 2^23.
   localparam logic [ENERGY_W-1:0] ENERGY_MAX = ENERGY_W'(1) << (SQ_W + CFG.win_log2);
   a_energy_bound :

@@ -1,6 +1,7 @@
 // agc_loop package: the configuration struct and its default, the structs passed
-// between units as type parameters, the enums, the frame cycles of the pipeline
-// and the level converter's tables (specification, "Energy meter and level").
+// between units as type parameters, the enums, the frame cycles of the pipeline,
+// the level converter's tables and the proportional step's reciprocal
+// (specification, "Configuration", "Energy meter and level", "Control law").
 
 package agc_pkg;
 
@@ -18,6 +19,12 @@ package agc_pkg;
     int unsigned decay_step;
     int unsigned clip_step;
     int unsigned clip_max;
+    int unsigned db_per_code;
+    int unsigned acq_thresh;
+    int unsigned acq_gain;
+    int unsigned acq_max_step;
+    int unsigned hold_max;
+    int          rssi_offset;
   } agc_cfg_t;
 
   localparam agc_cfg_t AGC_CFG_DEFAULT = '{
@@ -27,12 +34,18 @@ package agc_pkg;
       gain_min: 0,
       gain_max: 63,
       gain_init: 32,
-      dead_band: 24,
-      hyst: 8,
-      attack_step: 6,
+      dead_band: 36,
+      hyst: 32,
+      attack_step: 2,
       decay_step: 2,
-      clip_step: 6,
-      clip_max: 4
+      clip_step: 10,
+      clip_max: 8,
+      db_per_code: 16,
+      acq_thresh: 48,
+      acq_gain: 14,
+      acq_max_step: 40,
+      hold_max: 0,
+      rssi_offset: -512
   };
 
   // ---------------------------------------------------------------- widths
@@ -52,6 +65,13 @@ package agc_pkg;
   localparam int unsigned OCT_N = 24;
   localparam int unsigned MANT_N = 16;
   localparam int unsigned LVL_MAX = 1110;
+  localparam int unsigned RECIP_F = 10;
+  localparam int unsigned RECIP_W = 9;
+  localparam int unsigned PROP_W = 22;
+  localparam int unsigned STEP_W = 8;
+  localparam int unsigned HOLD_W = 16;
+  localparam int unsigned RSSI_W = 13;
+  localparam int unsigned GDB_W = 14;
 
   // Legal ranges of the configuration (specification, "Configuration").
   localparam int unsigned WIN_LOG2_MIN = 6;
@@ -63,6 +83,14 @@ package agc_pkg;
   localparam int unsigned DEAD_BAND_MAX = 255;
   localparam int unsigned HYST_MAX = 255;
   localparam int unsigned COUNT_MAX = 4095;
+  localparam int unsigned DBPC_MIN = 4;
+  localparam int unsigned DBPC_MAX = 64;
+  localparam int unsigned ACQ_THRESH_MAX = 255;
+  localparam int unsigned ACQ_GAIN_MAX = 16;
+  localparam int unsigned ACQ_STEP_MAX = 63;
+  localparam int unsigned HOLD_MAX_MAX = 65535;
+  localparam int RSSI_OFFSET_MIN = -1024;
+  localparam int RSSI_OFFSET_MAX = 1023;
 
   // ---------------------------------------------------------------- frame cycles
   localparam int unsigned CYC_MUL_I = 1;
@@ -70,6 +98,7 @@ package agc_pkg;
   localparam int unsigned CYC_MEAS = 4;
   localparam int unsigned CYC_DECIDE = 6;
   localparam int unsigned CYC_OUT = 7;
+  localparam int unsigned CYC_GAIN = 8;
 
   // ---------------------------------------------------------------- level tables
   // DB_EXP[o] = round(160 * log10(2) * o): o octaves of mean power in 1/16 dB.
@@ -129,11 +158,12 @@ package agc_pkg;
   } agc_kind_e;
 
   typedef enum logic [2:0] {
-    DEC_NONE   = 3'd0,
-    DEC_CLIP   = 3'd1,
+    DEC_NONE = 3'd0,
+    DEC_CLIP = 3'd1,
     DEC_ATTACK = 3'd2,
-    DEC_DECAY  = 3'd3,
-    DEC_INBAND = 3'd4
+    DEC_DECAY = 3'd3,
+    DEC_INBAND = 3'd4,
+    DEC_ACQUIRE = 3'd5
   } agc_dec_e;
 
   // ---------------------------------------------------------------- structs
@@ -172,8 +202,22 @@ package agc_pkg;
     logic [LVL_W-1:0] level;
   } agc_lvl_t;
 
+  // ---------------------------------------------------------------- derived constants
+  // Reciprocal of the proportional step, round(2^RECIP_F * acq_gain / (16 * db_per_code)),
+  // computed at elaboration: the hardware multiplies by it with shifts and adds.
+  function automatic int unsigned agc_acq_recip(int unsigned acq_gain, int unsigned db_per_code);
+    int unsigned den;
+    den = 16 * db_per_code;
+    if (den == 0) begin
+      return 0;
+    end
+    return ((acq_gain << RECIP_F) + den / 2) / den;
+  endfunction
+
   // ---------------------------------------------------------------- checks
   function automatic bit agc_cfg_legal(agc_cfg_t cfg);
+    int unsigned recip;
+    recip = agc_acq_recip(cfg.acq_gain, cfg.db_per_code);
     return (cfg.clks_per_sample >= CLKS_MIN) && (cfg.clks_per_sample <= CLKS_MAX) &&
         (cfg.win_log2 >= WIN_LOG2_MIN) && (cfg.win_log2 <= WIN_LOG2_MAX) &&
         (cfg.blank_len <= COUNT_MAX) && (cfg.gain_max <= GAIN_CODE_MAX) &&
@@ -181,7 +225,13 @@ package agc_pkg;
         (cfg.dead_band <= DEAD_BAND_MAX) && (cfg.hyst <= HYST_MAX) &&
         (cfg.attack_step >= 1) && (cfg.attack_step <= STEP_MAX) &&
         (cfg.decay_step >= 1) && (cfg.decay_step <= cfg.attack_step) &&
-        (cfg.clip_step >= 1) && (cfg.clip_step <= STEP_MAX) && (cfg.clip_max <= COUNT_MAX);
+        (cfg.clip_step >= 1) && (cfg.clip_step <= STEP_MAX) && (cfg.clip_max <= COUNT_MAX) &&
+        (cfg.db_per_code >= DBPC_MIN) && (cfg.db_per_code <= DBPC_MAX) &&
+        (cfg.acq_thresh <= ACQ_THRESH_MAX) && (cfg.acq_gain >= 1) &&
+        (cfg.acq_gain <= ACQ_GAIN_MAX) && (cfg.acq_max_step >= 1) &&
+        (cfg.acq_max_step <= ACQ_STEP_MAX) && (cfg.hold_max <= HOLD_MAX_MAX) &&
+        (cfg.rssi_offset >= RSSI_OFFSET_MIN) && (cfg.rssi_offset <= RSSI_OFFSET_MAX) &&
+        (recip >= 1) && ((cfg.dead_band + 1) * recip > (1 << (RECIP_F - 1)));
   endfunction
 
 endpackage

@@ -1,10 +1,12 @@
 /* agc_loop reference model self test: the converter's tables against the printed ones, its
  * level against double precision on every cell edge and on random E for every window size
- * (bound 0.170 dB), monotony, the meter's energy and window ends against direct sums, and
- * the controller's decision at the edges of the band, settled (D + hyst) and not (D). */
+ * (bound 0.170 dB), monotony, the meter's energy and window ends against direct sums, the
+ * controller's decision at the edges of the band and the threshold in every state, loads,
+ * and the proportional step against double precision over the legal configurations. */
 #include <math.h>
 #include <stdint.h>
 #include <stdio.h>
+#include <stdlib.h>
 
 #include "agcm.h"
 
@@ -37,16 +39,26 @@ static void check(int cond, const char *what)
 #define CTRL_INST   8
 #define CTRL_TARGET 700
 
-/* One controller clock with enable high and hold low; the decision it took. */
+/* One controller clock with enable high, hold and load low; the decision it took. */
 static int ctrl_clock(int valid, int win_end, int clip_over, int level)
 {
-    agcm_ctrl_step(CTRL_INST, valid, win_end, clip_over, level, 1, 0, CTRL_TARGET);
+    agcm_ctrl_step(CTRL_INST, valid, win_end, clip_over, level, 1, 0, CTRL_TARGET, 0, 0);
     return agcm_ctrl_decision(CTRL_INST);
 }
 
 static int ctrl_settled(void)
 {
     return (agcm_ctrl_out(CTRL_INST) >> 7) & 1;
+}
+
+static int ctrl_acq_win(void)
+{
+    return (agcm_ctrl_out_ext(CTRL_INST) >> 16) & 1;
+}
+
+static int ctrl_low_q(void)
+{
+    return (agcm_ctrl_out_ext(CTRL_INST) >> 20) & 1;
 }
 
 /* A window end at error err, seven idle clocks before it as the meter spaces its events. */
@@ -58,67 +70,205 @@ static int ctrl_event(int err)
     return ctrl_clock(1, 1, 0, CTRL_TARGET + err);
 }
 
-/* The decision rule of section "Control law", written out here: band = D + hyst while
- * settled_o (left by the previous decision) is high, D otherwise; attack above the band,
- * decay below it, in band otherwise. Each edge case starts from the settled state it needs
- * (an in-band window at err 0 to settle, a clip event to leave it) and checks the decision
- * and the settled_o it leaves. Returns the number of cases. */
+/* The proportional step written out in double precision: err (1/16 dB) times acq_gain/16
+ * over db_per_code/16 dB per code, rounded half up, clamped. */
+static int prop_reference(int err, int acq_gain, int db_per_code, int max_step)
+{
+    double codes = (double)err * acq_gain / (16.0 * db_per_code);
+    int prop = (int)floor(codes + 0.5);
+    return prop > max_step ? max_step : prop < -max_step ? -max_step : prop;
+}
+
+/* The reciprocal and the proportional step over the whole legal range of acq_gain and
+ * db_per_code: acq_recip within half an LSB of 2^10 k / db_per_code, the step within one
+ * code of the double-precision one (exact at the defaults), never zero outside the dead
+ * band wherever the configuration is legal, always the sign of the error. */
+static void check_prop(void)
+{
+    int acq_gain, dbpc, dead_band, err;
+    long long cases = 0, exact = 0, zero_steps = 0;
+    char msg[200];
+    for (acq_gain = 1; acq_gain <= 16; acq_gain++) {
+        for (dbpc = 4; dbpc <= 64; dbpc++) {
+            double ideal = 1024.0 * acq_gain / (16.0 * dbpc);
+            int recip = agcm_acq_recip(acq_gain, dbpc);
+            snprintf(msg, sizeof msg, "acq_recip(%d, %d) = %d, ideal %.4f", acq_gain, dbpc, recip,
+                     ideal);
+            check(fabs(recip - ideal) <= 0.5, msg);
+            for (dead_band = 0; dead_band <= 255; dead_band += (dead_band < 40 ? 1 : 17)) {
+                int legal = agcm_config(CTRL_INST, 16, 10, 64, 0, 63, 32, dead_band, 32, 2, 2,
+                                        10, 8, dbpc, 48, acq_gain, 63, 0, -512);
+                int expect_legal = recip >= 1 && (dead_band + 1) * recip > 512;
+                check(legal == expect_legal, "legality of the proportional constraint");
+                if (!legal)
+                    continue;
+                for (err = -2047; err <= 1110; err += (err > -300 && err < 300) ? 1 : 7) {
+                    int prop = agcm_prop_step(CTRL_INST, err);
+                    int ref = prop_reference(err, acq_gain, dbpc, 63);
+                    cases++;
+                    if (prop == ref)
+                        exact++;
+                    snprintf(msg, sizeof msg, "prop(%d) k %d/16 dbpc %d = %d, reference %d", err,
+                             acq_gain, dbpc, prop, ref);
+                    check(abs(prop - ref) <= 1, msg);
+                    check((err > 0 && prop >= 0) || (err < 0 && prop <= 0) || (err == 0 && prop == 0),
+                          "prop has the sign of err");
+                    if ((err > dead_band || err < -dead_band) && prop == 0) {
+                        zero_steps++;
+                        snprintf(msg, sizeof msg,
+                                 "legal D %d, k %d/16, dbpc %d (acq_recip %d): err %d outside the "
+                                 "band gives a proportional step of 0",
+                                 dead_band, acq_gain, dbpc, recip, err);
+                        check(0, msg);
+                    }
+                }
+            }
+        }
+    }
+    /* at the defaults the product is exact: 56 = 1024 * 0.875 / 16 */
+    agcm_config(CTRL_INST, 16, 10, 64, 0, 63, 32, 36, 32, 2, 2, 10, 8, 16, 48, 14, 40, 0, -512);
+    check(agcm_acq_recip(14, 16) == 56, "acq_recip 56 at the defaults");
+    for (err = -2047; err <= 1110; err++) {
+        snprintf(msg, sizeof msg, "defaults: prop(%d) = %d, reference %d", err,
+                 agcm_prop_step(CTRL_INST, err), prop_reference(err, 14, 16, 40));
+        check(agcm_prop_step(CTRL_INST, err) == prop_reference(err, 14, 16, 40), msg);
+    }
+    printf("proportional step: %lld cases over the legal acq_gain, db_per_code, dead_band; %lld "
+           "equal to double precision, the rest within one code; %lld zero steps outside the "
+           "band; exact at the defaults\n",
+           cases, exact, zero_steps);
+}
+
+/* The decision rule of section "Control law", written out here: INBAND within the band
+ * (D + hyst while settled_o is high, D otherwise), ACQUIRE outside it in an acquisition
+ * window, above +acq_thresh, or below -acq_thresh after a low window, ATTACK or DECAY
+ * otherwise; the code change registered for the commit clock; acq_win and low_q after it.
+ * Each case starts from the state it needs: settled (an in-band window at err 0), unsettled
+ * in an acquisition window (a clip event), unsettled outside one (a clip event, then a
+ * window just out of band), unsettled after a low window (then a window below -A and -D,
+ * a DECAY). Returns the number of cases. */
 static int check_decisions(void)
 {
-    static const int configs[][2] = {{24, 8}, {0, 0}, {1, 5}, {255, 0}, {8, 16}, {40, 48}, {0, 7}};
+    /* dead_band, hyst, acq_thresh, acq_gain, db_per_code, acq_max_step */
+    static const int configs[][6] = {{36, 32, 48, 14, 16, 40}, {24, 8, 255, 14, 16, 40},
+                                     {9, 0, 0, 14, 16, 40},    {2, 5, 3, 16, 4, 7},
+                                     {255, 0, 255, 4, 64, 1},  {40, 48, 20, 8, 16, 63},
+                                     {12, 7, 12, 14, 16, 3}};
     int cfg_idx, cases = 0;
-    char msg[200];
+    char msg[240];
     for (cfg_idx = 0; cfg_idx < (int)(sizeof configs / sizeof configs[0]); cfg_idx++) {
         int dead_band = configs[cfg_idx][0], hyst = configs[cfg_idx][1];
-        int errs[8], state, idx;
-        errs[0] = dead_band;
-        errs[1] = -dead_band;
-        errs[2] = dead_band + 1;
-        errs[3] = -dead_band - 1;
-        errs[4] = dead_band + hyst;
-        errs[5] = -dead_band - hyst;
-        errs[6] = dead_band + hyst + 1;
-        errs[7] = -dead_band - hyst - 1;
-        check(agcm_config(CTRL_INST, 16, 10, 64, 0, 63, 32, dead_band, hyst, 6, 2, 6, 4),
-              "decision configuration legal");
-        agcm_ctrl_step(CTRL_INST, 0, 0, 0, 0, 0, 0, CTRL_TARGET);
+        int thresh = configs[cfg_idx][2], acq_gain = configs[cfg_idx][3];
+        int dbpc = configs[cfg_idx][4], max_step = configs[cfg_idx][5];
+        int errs[16], state, idx, n_errs = 0, base;
+        for (base = 0; base < 2; base++) {
+            int b = base ? dead_band + hyst : dead_band;
+            errs[n_errs++] = b;
+            errs[n_errs++] = -b;
+            errs[n_errs++] = b + 1;
+            errs[n_errs++] = -b - 1;
+        }
+        errs[n_errs++] = thresh;
+        errs[n_errs++] = -thresh;
+        errs[n_errs++] = thresh + 1;
+        errs[n_errs++] = -thresh - 1;
+        errs[n_errs++] = 640;
+        errs[n_errs++] = -700;
+        snprintf(msg, sizeof msg, "decision configuration %d legal", cfg_idx);
+        check(agcm_config(CTRL_INST, 16, 10, 64, 0, 63, 32, dead_band, hyst, 6, 2, 6, 4, dbpc,
+                          thresh, acq_gain, max_step, 0, -512),
+              msg);
+        agcm_ctrl_step(CTRL_INST, 0, 0, 0, 0, 0, 0, CTRL_TARGET, 0, 0);
         ctrl_clock(0, 0, 0, 0); /* enable edge: the target is latched */
-        for (state = 0; state < 2; state++) {
-            for (idx = 0; idx < 8; idx++) {
-                int band = state ? dead_band + hyst : dead_band;
+        for (state = 0; state < 4; state++) {
+            for (idx = 0; idx < n_errs; idx++) {
+                int settled = state == 0, acq_win = state == 1, low_q = state == 3;
+                int band = settled ? dead_band + hyst : dead_band;
                 int err = errs[idx];
-                int expect = err > band ? AGCM_DEC_ATTACK
-                                        : err < -band ? AGCM_DEC_DECAY : AGCM_DEC_INBAND;
-                int got, settled_before;
-                if (state)
+                int outside = err > band || err < -band;
+                int low = err < -thresh;
+                int expect = !outside ? AGCM_DEC_INBAND
+                             : (acq_win || err > thresh || (low && low_q)) ? AGCM_DEC_ACQUIRE
+                             : err > band ? AGCM_DEC_ATTACK : AGCM_DEC_DECAY;
+                int expect_low_q = (expect == AGCM_DEC_ACQUIRE || expect == AGCM_DEC_DECAY) && low;
+                int expect_delta = expect == AGCM_DEC_ACQUIRE
+                                       ? -prop_reference(err, acq_gain, dbpc, max_step)
+                                   : expect == AGCM_DEC_ATTACK ? -6
+                                   : expect == AGCM_DEC_DECAY  ? 2
+                                                               : 0;
+                int got, got_delta, settled_before, acq_before, low_before;
+                if (state == 0) {
                     ctrl_event(0);
-                else
-                    ctrl_clock(1, 0, 1, 0); /* clip event: settled_o low */
+                } else {
+                    ctrl_clock(1, 0, 1, 0); /* clip event: settled_o low, acquisition window */
+                    if (state >= 2)
+                        ctrl_event(dead_band + 1); /* out of band: the window is used up */
+                    if (state == 3) /* below -A and -D: a DECAY that leaves low_q */
+                        ctrl_event(-(thresh > dead_band ? thresh : dead_band) - 1);
+                }
                 settled_before = ctrl_settled();
+                acq_before = ctrl_acq_win();
+                low_before = ctrl_low_q();
                 got = ctrl_event(err);
+                got_delta = agcm_ctrl_delta(CTRL_INST);
                 snprintf(msg, sizeof msg,
-                         "D %d hyst %d settled %d err %d: decision %d, expected %d, settled_o %d",
-                         dead_band, hyst, settled_before, err, got, expect, ctrl_settled());
-                check(settled_before == state && got == expect &&
-                          ctrl_settled() == (expect == AGCM_DEC_INBAND),
+                         "D %d hyst %d A %d state %d err %d: decision %d delta %d low_q %d, "
+                         "expected %d %d %d (settled %d acq_win %d low_q %d before)",
+                         dead_band, hyst, thresh, state, err, got, got_delta, ctrl_low_q(), expect,
+                         expect_delta, expect_low_q, settled_before, acq_before, low_before);
+                check(settled_before == settled && acq_before == acq_win && low_before == low_q &&
+                          got == expect && got_delta == expect_delta &&
+                          ctrl_settled() == (expect == AGCM_DEC_INBAND) && !ctrl_acq_win() &&
+                          ctrl_low_q() == expect_low_q,
                       msg);
                 cases++;
             }
         }
-        /* enable low clears settled_o: after it the narrow band applies again */
+        /* enable low clears settled_o, the enable edge opens an acquisition window */
         ctrl_event(0);
-        agcm_ctrl_step(CTRL_INST, 0, 0, 0, 0, 0, 0, CTRL_TARGET);
+        agcm_ctrl_step(CTRL_INST, 0, 0, 0, 0, 0, 0, CTRL_TARGET, 0, 0);
         check(!ctrl_settled(), "settled_o low with enable low");
         ctrl_clock(0, 0, 0, 0);
+        check(ctrl_acq_win(), "acquisition window after the enable edge");
         snprintf(msg, sizeof msg, "D %d hyst %d: band after an enable low period", dead_band, hyst);
-        check(ctrl_event(dead_band + 1) == AGCM_DEC_ATTACK, msg);
+        check(ctrl_event(dead_band + 1) == AGCM_DEC_ACQUIRE, msg);
         cases++;
         /* hold: no decision, settled_o kept */
         ctrl_event(0);
-        agcm_ctrl_step(CTRL_INST, 1, 1, 0, CTRL_TARGET + dead_band + hyst + 1, 1, 1, CTRL_TARGET);
+        agcm_ctrl_step(CTRL_INST, 1, 1, 0, CTRL_TARGET + dead_band + hyst + 1, 1, 1, CTRL_TARGET,
+                       0, 0);
         check(agcm_ctrl_decision(CTRL_INST) == AGCM_DEC_NONE && ctrl_settled(),
               "hold: no decision, settled_o kept");
         cases++;
+        /* a load: settled_o low, an acquisition window, events of its clock and the two after
+         * discarded (no decision, no level), the third taken */
+        {
+            int lag;
+            for (lag = 0; lag < 4; lag++) {
+                int dec, lv;
+                ctrl_event(0);
+                check(ctrl_settled(), "settled before the load");
+                agcm_ctrl_step(CTRL_INST, lag == 0, lag == 0, 0, CTRL_TARGET + dead_band, 1, 0,
+                               CTRL_TARGET, 1, 40);
+                dec = agcm_ctrl_decision(CTRL_INST);
+                lv = (agcm_ctrl_out(CTRL_INST) >> 19) & 1;
+                check((agcm_ctrl_out(CTRL_INST) & 63) == 40 && !ctrl_settled() && ctrl_acq_win(),
+                      "load: gain 40, settled_o low, acquisition window");
+                if (lag > 0) {
+                    int k;
+                    for (k = 1; k < lag; k++)
+                        ctrl_clock(0, 0, 0, 0);
+                    dec = ctrl_clock(1, 1, 0, CTRL_TARGET + dead_band);
+                    lv = (agcm_ctrl_out(CTRL_INST) >> 19) & 1;
+                }
+                snprintf(msg, sizeof msg, "event %d clocks after a load: decision %d level_valid %d",
+                         lag, dec, lv);
+                check(lag < 3 ? (dec == AGCM_DEC_NONE && !lv)
+                              : (dec == AGCM_DEC_INBAND && lv),
+                      msg);
+                cases++;
+            }
+        }
     }
     return cases;
 }
@@ -205,7 +355,7 @@ int main(void)
             int counted = 0, clips = 0, gap = 0, clip_fired = 0, pending_restart = 0;
             long clk;
             agcm_config(inst, 8, configs[cfg_idx][0], configs[cfg_idx][2], 0, 63, 32, 24, 8, 6, 2, 6,
-                        clip_max);
+                        clip_max, 16, 48, 14, 40, 0, -512);
             for (clk = 0; clk < METER_CLOCKS; clk++) {
                 int strobe = gap == 0;
                 int enable = (draw() % 1000) != 0;
@@ -285,11 +435,14 @@ int main(void)
 
     {
         int cases = check_decisions();
-        printf("decisions: %d band edge cases (err = +-D, +-(D + 1), +-(D + hyst), +-(D + hyst + "
-               "1), settled and not) over 7 configurations\n",
+        printf("decisions: %d cases (err = +-D, +-(D + 1), +-(D + hyst), +-(D + hyst + 1), "
+               "+-A, +-(A + 1), far; settled, in an acquisition window, after a low window and "
+               "none of these; enable, "
+               "hold, loads) over 7 configurations\n",
                cases);
-        check(cases == 7 * 18, "every decision case ran");
+        check(cases == 7 * (4 * 14 + 2 + 4), "every decision case ran");
     }
+    check_prop();
 
     if (errors) {
         printf("TEST FAILED: %d errors\n", errors);

@@ -1,10 +1,11 @@
 // Joint bench of agc_loop with volley_sync (agc_loop specification, "Verification"): one
 // sample stream through the model of the analog gain stage feeds both blocks, volley_sync's
-// det_o is the AGC's hold_i. Seeded frames at input levels from 35 to 65 dB, each after a
-// stretch of noise at the frame's level for the loop to settle on. Both blocks are checked
-// against their models clock for clock; the gain must not move while det_o is high, and the
-// frames must be detected as in volley_sync's target test (timing within 8 samples, offset
-// within 0.02 spacings, for at least 95 % of the frames).
+// det_o is the AGC's hold_i (no hold timeout: the shipped configuration). Seeded frames at
+// input levels from 35 to 65 dB, each after a stretch of white noise at the frame's level for
+// the loop to settle on. Both blocks are checked against their models clock for clock; the
+// gain must not move while det_o is high (T5), and the frames must be detected as in
+// volley_sync's target test (timing within 8 samples, offset within 0.02 spacings, for at
+// least 95 % of the frames).
 
 module tb_agc_joint
   import agc_pkg::*;
@@ -25,7 +26,8 @@ module tb_agc_joint
   localparam real SPACING_LSB = 65536.0;  // cfo_o LSB per subcarrier spacing
   localparam int unsigned TIMING_TOL = 8;
   localparam real CFO_TOL = 0.02;
-  localparam int unsigned SETTLE_SAMPLES = 28_000;  // above T(30) of the loop
+  // 8 windows of noise before a frame: the loop settles within 6 (T1)
+  localparam int unsigned SETTLE_SAMPLES = 8 << CFG.win_log2;
   localparam int unsigned CYC_SYM = 1;  // volley_sync frame cycles (its "Interface")
   localparam int unsigned CYC_DET = 36;
   localparam int unsigned CYC_CFO = 70;
@@ -59,6 +61,10 @@ module tb_agc_joint
   logic                            at_max;
   logic                            clip;
   logic                            overrun;
+  logic signed [       RSSI_W-1:0] rssi;
+  logic                            rssi_valid;
+  logic                            load_clamp;
+  logic                            hold_tmo;
 
   volley_sync vs (
       .clk        (clk),
@@ -92,6 +98,8 @@ module tb_agc_joint
       .enable_i     (enable),
       .hold_i       (det),
       .target_i     (target),
+      .load_i       (1'b0),
+      .load_gain_i  ('0),
       .gain_o       (gain),
       .gain_upd_o   (gain_upd),
       .settled_o    (settled),
@@ -99,8 +107,12 @@ module tb_agc_joint
       .level_valid_o(level_valid),
       .at_min_o     (at_min),
       .at_max_o     (at_max),
+      .rssi_o       (rssi),
+      .rssi_valid_o (rssi_valid),
       .clip_o       (clip),
-      .overrun_o    (overrun)
+      .overrun_o    (overrun),
+      .load_clamp_o (load_clamp),
+      .hold_tmo_o   (hold_tmo)
   );
 
   initial clk = 1'b0;
@@ -122,6 +134,7 @@ module tb_agc_joint
   int applied_code = 32;
   int gain_prev = 32;
   bit hold_prev = 1'b0;
+  bit hold_prev2 = 1'b0;  // det_o in the decision clock of a change
   int unsigned n_changes = 0;
   int unsigned n_held_clocks = 0;
   // what the stream feeds: 0 nothing, 1 settling noise, 2 frame samples
@@ -146,6 +159,7 @@ module tb_agc_joint
   int unsigned n_cfo_checked = 0;
   int unsigned n_sym_checked = 0;
   int unsigned n_det_edges = 0;
+  string frame_changes = "";  // gain changes during the frame: codes@frame sample
 
   function automatic void fail(input string msg);
     n_errors++;
@@ -155,14 +169,19 @@ module tb_agc_joint
   function automatic void compare();
     longint unsigned now = clock_count + 1;
     int out = agcm_top_out(0);
+    int ext = agcm_top_out_ext(0);
     if (gain !== out[5:0] || gain_upd !== out[6] || settled !== out[7] || level !== out[18:8] ||
         level_valid !== out[19] || at_min !== out[20] || at_max !== out[21] || clip !== out[22] ||
-        overrun !== out[23])
+        overrun !== out[23] || rssi !== ext[12:0] || rssi_valid !== ext[13] ||
+        load_clamp !== ext[14] || hold_tmo !== ext[15])
       fail($sformatf("agc_loop outputs differ from the model: gain %0d, model %0d", gain, out[5:0]
            ));
     if (int'(gain) != gain_prev) begin
       n_changes++;
-      if (hold_prev) fail("gain_o changed across an edge with hold_i (det_o) high");
+      if (hold_prev || hold_prev2)
+        fail("gain_o changed with hold_i (det_o) high in its decision or commit clock");
+      if (source == 2)
+        frame_changes = {frame_changes, $sformatf(" %0d@%0d", int'(gain) - gain_prev, frame_pos)};
     end
     gain_prev = int'(gain);
     // volley_sync against its model's events
@@ -247,9 +266,10 @@ module tb_agc_joint
     smp_i = packed_smp[11:0];
     smp_q = packed_smp[23:12];
     if (det) n_held_clocks++;
-    hold_prev = det;
+    hold_prev2 = hold_prev;
+    hold_prev  = det;
     void'(agcm_top_step(
-        0, int'(strobe), int'(smp_i), int'(smp_q), int'(enable), int'(det), int'(target)
+        0, int'(strobe), int'(smp_i), int'(smp_q), int'(enable), int'(det), int'(target), 0, 0
     ));
     if (strobe) begin
       book(int'(smp_i), int'(smp_q), clock_count);
@@ -340,28 +360,15 @@ module tb_agc_joint
     if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "../../tests/cases";
     if (!$value$plusargs("frames=%d", n_frames)) n_frames = 40;
     read_prefix("agc_joint_volley.txt");
-    if (agcm_config(
-            0,
-            int'(CFG.clks_per_sample),
-            int'(CFG.win_log2),
-            int'(CFG.blank_len),
-            int'(CFG.gain_min),
-            int'(CFG.gain_max),
-            int'(CFG.gain_init),
-            int'(CFG.dead_band),
-            int'(CFG.hyst),
-            int'(CFG.attack_step),
-            int'(CFG.decay_step),
-            int'(CFG.clip_step),
-            int'(CFG.clip_max)
-        ) == 0) begin
+    if (model_config(0, CFG) == 0) begin
       $display("TEST FAILED: model refuses the configuration");
       $fatal(1, "config");
     end
     agcm_reset(0);
     vsm_est_reset();
-    // noise only: the tone 60 dB below it
-    agcm_chan_init(agcm_seed({prefix, "/stage"}), GAIN_ERR, int'(CFG.gain_init), 50.0, -60.0);
+    // white noise between the frames
+    agcm_chan_init(agcm_seed({prefix, "/stage"}), GAIN_ERR, int'(CFG.gain_init), 50.0, SNR_DB);
+    if (agcm_chan_signal(AGCM_SIG_NOISE) == 0) fail("the stage's model refuses noise");
     repeat (3) @(negedge clk);
     rst_n  = 1'b1;
     enable = 1'b1;  // an input of the clock that tick() drives and steps the model over
@@ -403,6 +410,7 @@ module tb_agc_joint
       arm_volley();
       gain_at_frame = int'(gain);
       changes_at_frame = int'(n_changes);
+      frame_changes = "";
       source = 2;
       while (source == 2) clocks(1);
       clocks(100 * int'(PACE));  // the last model events reach the outputs
@@ -427,8 +435,8 @@ module tb_agc_joint
       else misses.push_back($sformatf("%s at %.1f dB: %s", name, level_db, reason));
       frame_changes_before_det += int'(n_changes) - changes_at_frame;
       $display(
-          "joint %s: input %.1f dB, gain %0d at the frame, truth B %0d cfo %.3f sp, %s B %0d cfo %.4f sp (errors %0d, %.4f)",
-          name, level_db, gain_at_frame, truth_b, truth_cfo,
+          "joint %s: input %.1f dB, gain %0d at the frame, lead-in %0d, changes in the frame (codes@sample):%s; truth B %0d cfo %.3f sp, %s B %0d cfo %.4f sp (errors %0d, %.4f)",
+          name, level_db, gain_at_frame, lead_in, frame_changes, truth_b, truth_cfo,
           cap_detected ? "estimate" : "no estimate", cap_detected ? cap_boundary : -1,
           real'(cap_cfo) / SPACING_LSB, b_err, cfo_err);
     end

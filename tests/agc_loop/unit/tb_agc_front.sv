@@ -223,21 +223,7 @@ module tb_agc_front
     smp_i = '0;
     smp_q = '0;
     for (int inst = 0; inst < INST_N; inst++) begin
-      if (agcm_config(
-              inst,
-              inst == 0 ? int'(CFG_16.clks_per_sample) : int'(CFG_8.clks_per_sample),
-              int'(CFG_16.win_log2),
-              int'(CFG_16.blank_len),
-              int'(CFG_16.gain_min),
-              int'(CFG_16.gain_max),
-              int'(CFG_16.gain_init),
-              int'(CFG_16.dead_band),
-              int'(CFG_16.hyst),
-              int'(CFG_16.attack_step),
-              int'(CFG_16.decay_step),
-              int'(CFG_16.clip_step),
-              int'(CFG_16.clip_max)
-          ) == 0) begin
+      if (model_config(inst, inst == 0 ? CFG_16 : CFG_8) == 0) begin
         $display("TEST FAILED: model refuses the configuration");
         $fatal(1, "config");
       end

@@ -2,8 +2,8 @@
 // specification, "Energy meter and level"): seven chains, one per window size 64 .. 4,096,
 // with clip_max 0 and above and several blanking lengths, compared in every clock (multiplier
 // requests, meas_o, lvl_o) over phases of random data from zero to full scale, enable and
-// hold pulses in every frame cycle, and restarts in frame cycle 7 (the only
-// clock the controller's gain_upd_o can come in).
+// hold pulses in every frame cycle, restarts in frame cycle 7 (a committed change) and in
+// any clock (a load, which abandons the sample in flight).
 
 module tb_agc_meter
   import agc_pkg::*;
@@ -98,6 +98,12 @@ module tb_agc_meter
   int unsigned n_resets = 0;
   int unsigned since_valid = 100;  // clocks since the last accepted sample's cycle 0
   int unsigned restart_at[INST_N] = '{default: 0};  // clock_count + 1 of a pending restart
+  // Restarts at any clock (a host load): counted per frame cycle of the sample in flight, and
+  // after one no request and no event until the next accepted sample.
+  int unsigned load_inverse = 0;
+  int unsigned n_load_cycle[8] = '{default: 0};
+  int unsigned n_abandoned = 0;
+  bit abandoned[INST_N] = '{default: 1'b0};
 
   function automatic void fail(input string msg);
     n_errors++;
@@ -125,6 +131,9 @@ module tb_agc_meter
       int meas_valid = agcm_meter_meas(inst, flags, energy);
       int lvl_valid;
       n_checks++;
+      if (abandoned[inst] && (mul_req[inst].valid === 1'b1 || meas[inst].valid === 1'b1))
+        fail($sformatf("inst %0d: a request or an event after a restart abandoned the sample", inst
+             ));
       if (mul_req[inst].valid !== req[0]) begin
         fail($sformatf("inst %0d mul_req valid %b, expected %b", inst, mul_req[inst].valid, req[0]
              ));
@@ -217,7 +226,15 @@ module tb_agc_meter
         restart_at[inst] = 0;
         n_restart_ev[inst]++;
       end
+      // A load restarts in any clock, whatever the frame cycle.
+      if (!restart_now && load_inverse != 0 && rng.one_in(load_inverse)) begin
+        restart_now = 1'b1;
+        if (since_valid < 8) n_load_cycle[since_valid]++;
+        if (since_valid < 4) n_abandoned++;
+      end
       restart[inst] = restart_now;
+      if (restart_now) abandoned[inst] = 1'b1;
+      else if (valid) abandoned[inst] = 1'b0;
       if (agcm_meter_meas(inst, flags, energy) != 0 && rng.one_in(2))
         restart_at[inst] = clock_count + 3;
       agcm_meter_step(inst, int'(smp.valid), int'(smp.i), int'(smp.q), int'(smp.full_scale),
@@ -239,6 +256,7 @@ module tb_agc_meter
       agcm_reset(inst);
       restart_at[inst] = 0;
       restart[inst] = 1'b0;
+      abandoned[inst] = 1'b0;
     end
     repeat (clocks) begin
       @(negedge clk);
@@ -279,21 +297,7 @@ module tb_agc_meter
     for (int inst = 0; inst < INST_N; inst++) begin
       agc_cfg_t cfg = cfg_of(inst);
       restart[inst] = 1'b0;
-      if (agcm_config(
-              inst,
-              int'(cfg.clks_per_sample),
-              int'(cfg.win_log2),
-              int'(cfg.blank_len),
-              int'(cfg.gain_min),
-              int'(cfg.gain_max),
-              int'(cfg.gain_init),
-              int'(cfg.dead_band),
-              int'(cfg.hyst),
-              int'(cfg.attack_step),
-              int'(cfg.decay_step),
-              int'(cfg.clip_step),
-              int'(cfg.clip_max)
-          ) == 0) begin
+      if (model_config(inst, cfg) == 0) begin
         $display("TEST FAILED: model refuses configuration %0d", inst);
         $fatal(1, "config");
       end
@@ -309,6 +313,7 @@ module tb_agc_meter
       int unsigned gate_inverse = busy ? 40 : 0;
       bit en = 1'b1;
       bit hd = 1'b0;
+      load_inverse = phase % 3 == 1 ? 1500 : 0;
       for (int unsigned smp_idx = 0; smp_idx < samples; smp_idx++) begin
         int unsigned gap = rng.one_in(4) ? PACE + rng.below(12) : PACE;
         for (int unsigned clk_idx = 0; clk_idx < gap; clk_idx++) begin
@@ -343,7 +348,14 @@ module tb_agc_meter
       if (cfg.clip_max < 200 && n_clip_over[inst] == 0)
         fail($sformatf("inst %0d: no clip event", inst));
     end
-    for (int cyc = 0; cyc < 8; cyc++) if (n_gate_cycle[cyc] == 0) fail("a frame cycle saw no gate");
+    $display(
+        "meter: restarts at any clock in frame cycles 0..7: %0d %0d %0d %0d %0d %0d %0d %0d (%0d in cycles 0..3)",
+        n_load_cycle[0], n_load_cycle[1], n_load_cycle[2], n_load_cycle[3], n_load_cycle[4],
+        n_load_cycle[5], n_load_cycle[6], n_load_cycle[7], n_abandoned);
+    for (int cyc = 0; cyc < 8; cyc++) begin
+      if (n_gate_cycle[cyc] == 0) fail("a frame cycle saw no gate");
+      if (n_load_cycle[cyc] == 0) fail("a frame cycle saw no restart at any clock");
+    end
     if (n_errors == 0) begin
       $display("TEST PASSED");
       $finish;
