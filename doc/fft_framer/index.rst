@@ -55,3 +55,4 @@ backwards from the pulse.
    framing
    performance
    verification
+   formal

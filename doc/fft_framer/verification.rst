@@ -226,3 +226,99 @@ ff_out           valid/ready: data stable while valid and not ready; 512 values 
                  flag with it
 fft_framer       an abandon leaves a buffer free (ld_ready) and comes with a pulse
 ===============  =================================================================
+
+Cover points
+------------
+
+Every bench of the block is built once with Verilator line, branch and
+user coverage and the cover modules of ``tests/fft_framer/coverage/``,
+bound into every instance of their unit, so the unit benches and the top
+level feed the same points and the RTL carries none. Each unit and
+top-level test writes its coverage data as it runs
+(``build/<test>/<test>.dat``); ``make coverage`` merges the data of the
+block's tests (after ``make test`` in the same invocation it takes that
+run's data, else it runs them itself) and writes the report to
+``build/coverage/fft_framer/``: lines and branches per module, every
+cover point with the tests whose own data hit it, the exclusions with
+their reasons. It fails unless every module has 90 % of its lines and
+90 % of its branches covered and every cover point below is hit; a
+failing test fails it too, unless it is a known issue. The last line is
+``coverage fft_framer: N modules passed, N failed; cover points: N hit,
+N missed``.
+
+The only exclusions are the benches' and the cover modules' own lines
+(``tests/fft_framer/coverage/exclusions.vlt``). ``ff_fft`` and
+``fft_framer`` are instances only and have no line to cover; their cover
+modules show that they ran. The lines of the assertion sections' own
+reference logic (``chk_*``) are RTL lines and are measured.
+
+Which tests hit each point is in the report; the full run of every test of
+the block with these cover modules had not finished when this was written,
+so no coverage figure of this block is stated here.
+
+==============================================================================  =============================================
+cover point                                                                     sampled in
+==============================================================================  =============================================
+strobe spacing: below, one below, at, one above and far above clks_per_sample   ff_front: covergroup ``cg_ff_front_strobe``
+error case: early strobe discarded                                              ff_front: ``c_early_discarded``
+accepted-sample index wrap at 2^16                                              ff_front: ``c_index_wrap``
+pulse in every framer state (IDLE, WAIT, LOAD, SETTLE)                          ff_framer: covergroup ``cg_ff_pulse``
+pulse with ref_windows_i 0, 1, 2 and 3                                          ff_framer: covergroup ``cg_ff_pulse``
+pulse with sym_count_i 0, 1 and more                                            ff_framer: covergroup ``cg_ff_pulse``
+error case: pulse with enable_i low, ignored                                    ff_framer: ``c_pulse_ignored``
+error case: pulse without cfo_valid_i                                           ff_framer: ``c_pulse_without_offset``
+pulses in consecutive clocks                                                    ff_framer: ``c_pulses_back_to_back``
+pulse in the clock a sample is presented (w = 1)                                ff_framer: ``c_pulse_with_sample``
+pulse during a load (the load abandoned)                                        ff_framer: ``c_pulse_stops_load``
+error case: window dropped past the deadline (D > 2032)                         ff_framer: ``c_drop_past_deadline``
+error case: window dropped as not present (ring short after reset)              ff_framer: ``c_drop_not_present``
+error case: a reference window dropped                                          ff_framer: ``c_reference_dropped``
+reference 0 sent at D = 2032 (cp_len + b = 495)                                 ff_framer: ``c_reference0_at_deadline``
+list ended after payload sym_count_i                                            ff_framer: ``c_list_ends_by_count``
+list ended by enable_i low at an advance                                        ff_framer: ``c_list_ends_by_enable``
+payload index wrap at 2^16 in the framer                                        ff_framer: ``c_payload_index_wrap``
+window starting on an even sample (256 reads)                                   ff_loader: ``c_window_even_start``
+window starting on an odd sample (257 reads)                                    ff_loader: ``c_window_odd_start``
+ring read held back by a sample write                                           ff_loader: ``c_read_behind_write``
+ring filled (fill reaches 2048)                                                 ff_loader: ``c_ring_full``
+ring address wrap                                                               ff_loader: ``c_ring_address_wrap``
+abandon of a load with samples in the FIFO                                      ff_loader: ``c_abandon_active_load``
+abandon with a ring read on the port (its answer dropped)                       ff_loader: ``c_abandon_read_on_port``
+derotation table index in all four quadrants                                    ff_derot: covergroup ``cg_ff_derot_quadrant``
+abandon flushing values in the derotator                                        ff_derot: ``c_abandon_flushes``
+abandon of a buffer in LOAD                                                     ff_fft_ctrl: ``c_abandon_in_load``
+abandon of a buffer in FULL                                                     ff_fft_ctrl: ``c_abandon_in_full``
+abandon of a buffer in XFORM (transform stopped)                                ff_fft_ctrl: ``c_abandon_in_xform``
+abandon of a buffer in DONE                                                     ff_fft_ctrl: ``c_abandon_in_done``
+abandon with a buffer in UNLOAD (it completes)                                  ff_fft_ctrl: ``c_abandon_in_unload``
+abandon with the engine empty                                                   ff_fft_ctrl: ``c_abandon_engine_empty``
+abandon of two buffers (FULL, XFORM or DONE both)                               ff_fft_ctrl: ``c_abandon_two_buffers``
+abandon with one buffer unloading and the other transforming                    ff_fft_ctrl: ``c_abandon_unload_and_xform``
+abandon in the clock bin 511 is taken                                           ff_fft_ctrl: ``c_abandon_bin511_taken``
+load of one buffer beside the transform of the other                            ff_fft_ctrl: ``c_load_beside_xform``
+unload of one buffer beside the transform of the other                          ff_fft_ctrl: ``c_unload_beside_xform``
+full buffer waiting for the butterfly unit                                      ff_fft_ctrl: ``c_xform_waits_for_unit``
+transformed buffer waiting for the unload                                       ff_fft_ctrl: ``c_done_waits_for_unload``
+unload stalled by the consumer, its FIFO full                                   ff_fft_ctrl: ``c_unload_stalled_fifo_full``
+gap in a load                                                                   ff_fft_ctrl: ``c_load_gap``
+inverse window loaded                                                           ff_fft_ctrl: ``c_inverse_window``
+transform started                                                               ff_fft_ctrl: ``c_transform_starts``
+block floating point: shift 2 at stage 0                                        ff_fft_ctrl: ``c_shift2_stage0``
+block floating point: shift 2 at stage 1                                        ff_fft_ctrl: ``c_shift2_stage1``
+block floating point: shift 1 at a later stage                                  ff_fft_ctrl: ``c_shift1_later_stage``
+block floating point: shift 0 at a stage                                        ff_fft_ctrl: ``c_shift0_stage``
+reference window out of the engine                                              ff_fft: ``c_reference_window_out``
+payload window out of the engine                                                ff_fft: ``c_payload_window_out``
+inverse window out of the engine                                                ff_fft: ``c_inverse_window_out``
+output skid register in use                                                     ff_out: ``c_skid_used``
+output held while the consumer stalls                                           ff_out: ``c_output_stalled``
+clr_i in the clock of every event (overrun, restart, drop, nocfo, abandon)      ff_out: ``c_clr_with_*``
+two windows abandoned by one pulse                                              ff_out: ``c_abandon_two``
+a load and a buffer abandoned by one pulse                                      ff_out: ``c_abandon_load_and_buffer``
+every count saturating at 255 (overrun, restart, drop, abandon)                 ff_out: ``c_*_count_saturated``
+error case: rst_n in operation                                                  fft_framer: ``c_reset_in_operation``
+window delivered at the ports                                                   fft_framer: ``c_window_delivered``
+pulse while a window leaves the ports                                           fft_framer: ``c_pulse_while_delivering``
+payload index wrap at the ports (payload 0 after 65,535)                        fft_framer: ``c_payload_index_wrap_out``
+every sticky flag raised at the ports (overrun, restart, drop, nocfo, abandon)  fft_framer: ``c_flag_*``
+==============================================================================  =============================================

@@ -159,6 +159,12 @@ module ff_derot
       (ld_o.first == (chk_count_q == '0)) && (ld_o.last == (32'(chk_count_q) == CFG.fft_len - 1)));
   a_marks_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (ld_o.first || ld_o.last) |-> ld_o.valid);
+  // Counterpart of the derotator's proof (fft_framer, "Proofs", ff_derot): a value
+  // leaves with the meta it entered with.
+  a_meta_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_o.valid |-> ld_o.meta == $past(
+      rot_i.meta, DEROT_LAT
+  ));
 `endif
 
 endmodule

@@ -596,6 +596,47 @@ module ff_fft_ctrl
       !(buf_state_q[0] == BUF_UNLOAD && buf_state_q[1] == BUF_UNLOAD));
   a_unload_at_pointer :
   assert property (@(posedge clk) disable iff (!rst_n) buf_state_q[!ul_sel_q] != BUF_UNLOAD);
+  // Counterparts of the engine's proof (fft_framer, "Proofs", ff_engine): ready
+  // exactly while the load pointer's buffer is EMPTY and held until first; FULL
+  // after last; bins in order; the pointers after an abandon; its exact count.
+  logic [BIN_W-1:0] chk_next_bin_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_next_bin_q <= '0;
+    end else if (pop) begin
+      chk_next_bin_q <= pop_last ? '0 : out_bin_q + BIN_ONE;
+    end
+  end
+
+  a_ready_is_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_ready_q == (buf_state_q[ld_sel_q] == BUF_EMPTY));
+  a_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_ready_q && !(ld_take && ld_i.first) |=>
+      ld_ready_q);
+  a_full_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_take && ld_i.last |=>
+      buf_state_q[!ld_sel_q] == BUF_FULL);
+  a_fout_bins_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) fout_o.valid |-> fout_o.bin == chk_next_bin_q);
+  a_abandon_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_i |=> ld_sel_q == xf_sel_q &&
+      ((buf_state_q[0] == BUF_UNLOAD) ? ld_sel_q : (buf_state_q[1] == BUF_UNLOAD) ? !ld_sel_q :
+      ld_sel_q == ul_sel_q));
+  a_abandon_bufs_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_i |-> 32'(abandon_bufs_o) ==
+      32'(buf_state_q[0] inside {BUF_FULL, BUF_XFORM, BUF_DONE}) +
+      32'(buf_state_q[1] inside {BUF_FULL, BUF_XFORM, BUF_DONE}));
+  // A bank's request is formed only by its owner, the phase of its own buffer.
+  for (genvar bank = 0; bank < int'(NUM_BANKS); bank++) begin : g_owner_chk
+    a_bank_request_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_req_d[bank].valid == (bank_src[bank] != '0) &&
+        (!bank_src[bank][0] || 1'(unsigned'(bank) >> 1) == ld_sel_q) &&
+        (!bank_src[bank][1] || 1'(unsigned'(bank) >> 1) == xf_sel_q) &&
+        (!bank_src[bank][2] || 1'(unsigned'(bank) >> 1) == ul_sel_q));
+  end
 `endif
 
 endmodule

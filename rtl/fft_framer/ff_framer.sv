@@ -344,6 +344,20 @@ module ff_framer
   a_first_window_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
       init_q && !pulse |=> nw_phase_q == chk_first_phase);
+  // Counterparts of the framer's proof (fft_framer, "Proofs", ff_framer): the first
+  // window of a list by ref_windows_i, a drop only of a window that is not present,
+  // the restart event.
+  a_first_window_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) init_q && !pulse |=>
+      (nref_q == REF_ALL) ? (nw_kind_q == FF_KIND_REF && nw_index_q == '0) :
+      (nref_q != '0) ? (nw_kind_q == FF_KIND_REF && nw_index_q == REF1_INDEX) :
+      (nw_kind_q == FF_KIND_PAY && nw_index_q == IDX_ONE));
+  a_drop_not_present :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> !present);
+  a_restart_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> restart_o == $past(
+      pulse && state_q != FR_IDLE
+  ));
 `endif
 
 endmodule

@@ -282,6 +282,52 @@ module ff_loader
   assert property (@(posedge clk) disable iff (!rst_n) abandon_i && req_is_read |=> !push_valid);
   a_answer_only_when_active :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> active_q);
+  // Counterparts of the loader's part of the framer's proof (fft_framer, "Proofs",
+  // ff_framer): a write only for a presented sample, at its address; reads that walk
+  // the window from its first sample; the samples to the derotator counted from
+  // first to last, each with its phase; the written index.
+  logic [IDX_W-1:0] chk_rd_next_q;
+  logic [LEFT_W:0] chk_sent_q;
+  logic [PH_W-1:0] chk_phase_q;
+  logic signed [CFO_W-1:0] chk_cfo_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_rd_next_q <= '0;
+      chk_sent_q    <= '0;
+      chk_phase_q   <= '0;
+      chk_cfo_q     <= '0;
+    end else if (win_i.valid) begin
+      chk_rd_next_q <= win_i.start;
+      chk_sent_q    <= '0;
+      chk_phase_q   <= win_i.phase;
+      chk_cfo_q     <= win_i.cfo;
+    end else begin
+      if (req_is_read) chk_rd_next_q <= chk_rd_next_q + (req_tag_q.two ? 16'd2 : 16'd1);
+      if (rot_o.valid) begin
+        chk_sent_q  <= rot_o.last ? '0 : chk_sent_q + 1'b1;
+        chk_phase_q <= chk_phase_q - $unsigned(PH_W'(chk_cfo_q));
+      end
+    end
+  end
+
+  a_write_only_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) req_is_write |-> $past(smp_i.valid));
+  a_write_address :
+  assert property (@(posedge clk) disable iff (!rst_n) smp_i.valid |=> req_q.addr == $past(
+      smp_i.idx[RING_AW-1:0]
+  ));
+  a_read_address :
+  assert property (@(posedge clk) disable iff (!rst_n) req_is_read |->
+      req_q.addr == chk_rd_next_q[RING_AW-1:0]);
+  a_rot_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n) rot_o.valid |->
+      rot_o.first == (chk_sent_q == '0) && rot_o.last == (32'(chk_sent_q) == CFG.fft_len - 1) &&
+      rot_o.phase == chk_phase_q);
+  a_written_index :
+  assert property (@(posedge clk) disable iff (!rst_n) req_is_write |=> wr_idx_o == $past(
+      wr_pend_idx_q
+  ));
 `endif
 
 endmodule

@@ -219,6 +219,64 @@ module ff_out
       abandon_cnt_q == CNT_MAX);
   a_abandon_flag :
   assert property (@(posedge clk) disable iff (!rst_n) abandon_n != '0 |=> abandon_o);
+  // Counterparts of the output stage's proof (fft_framer, "Proofs", ff_out): every
+  // value taken from the engine reaches the ports once and in order (a reference
+  // queue of two), the flags and counts of every event, busy_o.
+  localparam int unsigned VALUE_W = $bits(FOUT_T) - 1;
+  logic [        1:0] chk_cnt_q;
+  logic [VALUE_W-1:0] chk_head_q;
+  logic [VALUE_W-1:0] chk_next_q;
+  logic               chk_take;
+
+  assign chk_take = out_valid_o && out_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_cnt_q <= '0;
+    end else begin
+      chk_cnt_q <= chk_cnt_q + 2'(accept) - 2'(chk_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chk_take) begin
+      chk_head_q <= (chk_cnt_q == 2'd2) ? chk_next_q : fout_i[VALUE_W-1:0];
+      if (accept) chk_next_q <= fout_i[VALUE_W-1:0];
+    end else if (accept) begin
+      if (chk_cnt_q == '0) chk_head_q <= fout_i[VALUE_W-1:0];
+      else chk_next_q <= fout_i[VALUE_W-1:0];
+    end
+  end
+
+  a_stream_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o == (chk_cnt_q != '0) &&
+      (!out_valid_o || head_q[VALUE_W-1:0] == chk_head_q));
+  logic [3:0] chk_flags;
+  logic [3:0] chk_events;
+
+  assign chk_flags  = {overrun_q, restart_q, drop_q, nocfo_q};
+  assign chk_events = {early_i, restart_i, drop_i, nocfo_i};
+
+  a_flags_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> chk_flags == (($past(
+      chk_flags
+  ) & {4{!$past(
+      clr_i
+  )}}) | $past(
+      chk_events
+  )));
+  a_counts_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> overrun_cnt_q == $past(
+      count_up(overrun_cnt_q, clr_i, early_i)
+  ) && restart_cnt_q == $past(
+      count_up(restart_cnt_q, clr_i, restart_i)
+  ) && drop_cnt_q == $past(
+      count_up(drop_cnt_q, clr_i, drop_i)
+  ));
+  a_busy_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> busy_o == $past(
+      framer_busy_i || !engine_idle_i
+  ));
 `endif
 
 endmodule

@@ -229,6 +229,12 @@ module fft_framer
   a_abandon_with_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) abandon_load || (abandon_bufs != '0) |->
       abandon_cmd);
+  // The first window of a pulse (no other pulse in the two clocks after it) is
+  // decided two clocks after it: sent or dropped (fft_framer, "Proofs", ff_framer).
+  a_first_window_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sym_start_i && enable_i ##1 !(sym_start_i && enable_i) ##1 !(sym_start_i && enable_i) |=>
+      win.valid || drop_ev);
 `endif
 
 endmodule

@@ -209,3 +209,30 @@ ff_top_vs_FLAGS := -CFLAGS -I$(CURDIR)/$(volley_sync_CINC)
 SIM_TESTS += ff_top_vs
 ff_top_vs_BENCH := ff_top_vs
 TESTS += ff_top_vs
+
+# ---------------------------------------------------------------- release checks
+# Coverage (specification, fft_framer, "Verification", cover points): every bench of
+# the block built with line, branch and user coverage and the cover modules bound into
+# the units; the test plan's cover points and the exclusions with their reasons.
+# Not yet in make coverage: the cover modules and points are written but no
+# measured run of them has completed (README, known issues). Enable with
+# COV_BLOCKS += fft_framer once a run passes.
+fft_framer_COV_SV := $(sort $(wildcard tests/fft_framer/coverage/ff_cov_*.sv))
+fft_framer_COV_POINTS := tests/fft_framer/coverage/cover_points.txt
+fft_framer_COV_VLT := tests/fft_framer/coverage/exclusions.vlt
+# Proofs (specification, fft_framer, "Proofs"): SymbiYosys k-induction, one per
+# harness in tests/fft_framer/formal/, the framer's at four configurations.
+FORMAL_PROOFS += ff_engine ff_out ff_derot ff_framer_cp128 ff_framer_cp487 \
+  ff_framer_cp495_bo0 ff_framer_cp0
+$(foreach p,ff_engine ff_out ff_derot ff_framer_cp128 ff_framer_cp487 ff_framer_cp495_bo0 \
+  ff_framer_cp0,$(eval $(p)_BLOCK := fft_framer))
+ff_engine_SBY := tests/fft_framer/formal/engine.sby
+ff_out_SBY := tests/fft_framer/formal/out.sby
+ff_derot_SBY := tests/fft_framer/formal/derot.sby
+$(foreach t,cp128 cp487 cp495_bo0 cp0,$(eval ff_framer_$(t)_SBY := tests/fft_framer/formal/framer.sby)\
+  $(eval ff_framer_$(t)_TASK := $(t)))
+# Planted faults (deliberate test bugs), each run against the test named for it.
+# Not yet in make mutants: 7 of the 30 rows have not been run and the two waived
+# reset values are unproved (README, known issues). Enable with
+# MUTANT_BLOCKS += fft_framer once every row is decided.
+fft_framer_MUTANTS := tests/fft_framer/mutants/mutants.tsv
