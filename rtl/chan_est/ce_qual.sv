@@ -39,12 +39,15 @@ module ce_qual
 );
 
   localparam int unsigned CALC_W = LVL_W + 1;
-  localparam logic [2:0] SEQ_IDLE = 3'd0;
-  localparam logic [2:0] SEQ_SX = 3'd1;  // A + 1: SX into the converter
-  localparam logic [2:0] SEQ_SN = 3'd2;  // A + 2: SN
-  localparam logic [2:0] SEQ_N = 3'd3;  // A + 3: n; LG(SX) arrives
-  localparam logic [2:0] SEQ_LG_SN = 3'd4;  // A + 4: LG(SN) arrives
-  localparam logic [2:0] SEQ_OUT = 3'd5;  // A + 5: LG(n) arrives; outputs formed
+  // The conversion sequence after the last bin (A): one state per clock.
+  typedef enum logic [2:0] {
+    SEQ_IDLE  = 3'd0,
+    SEQ_SX    = 3'd1,  // A + 1: SX into the converter
+    SEQ_SN    = 3'd2,  // A + 2: SN
+    SEQ_N     = 3'd3,  // A + 3: n; LG(SX) arrives
+    SEQ_LG_SN = 3'd4,  // A + 4: LG(SN) arrives
+    SEQ_OUT   = 3'd5   // A + 5: LG(n) arrives; outputs formed
+  } seq_state_e;
   localparam logic signed [CALC_W-1:0] HALF_POWER = CALC_W'(DB_HALF_POWER);
   localparam logic signed [LVL_W-1:0] Q_MIN = LVL_W'(LVL_MIN);
   localparam logic signed [LVL_W-1:0] Q_MAX = LVL_W'(LVL_MAX);
@@ -54,7 +57,7 @@ module ce_qual
   logic                     ld_4_q;
   logic                     est2_5_q;
   logic                     ld_5_q;
-  logic        [       2:0] seq_q;
+  seq_state_e               seq_q;
   logic                     q_valid_q;
   // Datapath of S4, S5 (loaded with their tags, no reset).
   logic                     act_4_q;
@@ -220,7 +223,7 @@ module ce_qual
       end else if (seq_q == SEQ_OUT) begin
         seq_q <= SEQ_IDLE;
       end else if (seq_q != SEQ_IDLE) begin
-        seq_q <= seq_q + 1'b1;
+        seq_q <= seq_state_e'(3'(seq_q) + 3'd1);
       end
     end
   end
@@ -244,6 +247,9 @@ module ce_qual
       SEQ_N: begin
         lg_req.valid = 1'b1;
         lg_req.x     = SUM_W'(n_q);
+      end
+      // No request while idle or while the converter's answers come back.
+      SEQ_IDLE, SEQ_LG_SN, SEQ_OUT: begin
       end
       default: begin
       end

@@ -257,4 +257,17 @@ module chan_est
       .busy_o          (busy_o)
   );
 
+  // ---- assertions
+`ifndef SYNTHESIS
+  // The load port's busy flag is its ready inverted (specification, chan_est,
+  // "Interface"); the output stream holds a value until it is taken.
+  a_busy_is_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_busy_o == !ld_ready_o);
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o && !out_ready_i |=>
+      out_valid_o && $stable(
+      {out_i_o, out_q_o, out_bin_o, out_last_o, out_kind_o, out_index_o, out_exp_o, out_mask_o}
+  ));
+`endif
+
 endmodule

@@ -805,6 +805,8 @@ module tb_ce_joint
       );
     foreach (misses[k]) $display("miss: %s", misses[k]);
     if (n_scored == 0) fail("no frame scored");
+    // Each half of the joint test scores at least 25 frames at 30 dB (50 in all).
+    if (test_name == "joint" && n_dec_scored < 25) fail("fewer than 25 frames scored at 30 dB");
     if (n_nmse_ok != n_nmse_scored) fail("NMSE above its target in a frame at 30 dB");
     if (n_dec_scored > 0 && 100.0 * real'(n_ok) < OK_FRAMES_PCT * real'(n_dec_scored))
       fail("too few frames with error-free decisions");
