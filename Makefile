@@ -37,42 +37,96 @@ MODEL_SRC := $(volley_sync_CSRC)
 MODEL_HDR := $(volley_sync_CHDR)
 SV_ALL = $(shell find rtl tests -name '*.sv' | sort)
 
-# Simulation: random initial state, assertions on, no host-specific code.
+# Simulation: random initial state, assertions on, no host-specific code; an
+# elaboration-time $fatal (a configuration outside its legal range) stops the build.
 VERILATOR ?= verilator
-VFLAGS_BASE := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -O2 -LDFLAGS "-lm"
+# --output-groups 0: the C++ files do not depend on -j, so that a mutant's build in
+# its copy (-j 1) recompiles only the files that its fault changes.
+VFLAGS_BASE := --binary --timing --assert -j $(JOBS) --output-groups 0 -Wno-fatal -Werror-USERFATAL \
+	-Wno-lint -Wno-style --x-initial unique --x-assign unique -O2 -LDFLAGS "-lm"
+# The C++ optimization of a bench's build: -O2, or <bench>_COPT for a bench whose
+# build costs far more than its runs (-O1 compiled volley_sync's unit benches 1.5 to
+# 3 times faster and ran them about 1.3 times slower).
+COPT := -O2
 # Benches find their case lists through +cases, wherever BUILD is.
 RUN_ARGS := +verilator+rand+reset+2 +cases=$(CURDIR)/tests/cases
 
-.PHONY: all lint test elab pnr clean format
+# Verilator's C++ goes through ccache where it is installed (.ci/run installs it). The
+# cache is in the build folder and shared with the trees that make mutants copies into
+# it; paths inside a tree are hashed relative to its root, so that a copy hits the
+# entries of the tree it came from.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+
+# The checks of the test command. Each runs its do-<check> target in a sub-make, then
+# prints its wall and CPU time and leaves them in $(BUILD)/times/<check>.txt (.ci/run
+# prints the table). Run in one invocation after make test, coverage and mutants take
+# make test's runs (coverage data, unmutated results) instead of repeating them.
+CHECKS := lint test elab coverage formal mutants
+TEST_RAN ?= $(if $(filter test,$(MAKECMDGOALS)),1)
+
+.PHONY: all pnr clean format $(CHECKS) $(addprefix do-,$(CHECKS))
 
 all: lint test elab
+
+coverage mutants: | $(filter test,$(MAKECMDGOALS))
+$(CHECKS):
+	@mkdir -p $(BUILD)/times
+	@start=$$(date +%s); rc=0; \
+	$(MAKE) --no-print-directory do-$@ TEST_RAN=$(TEST_RAN) || rc=$$?; \
+	wall=$$(( $$(date +%s) - start )); \
+	times > $(BUILD)/times/$@.rusage; \
+	cpu=$$(awk 'NR == 2 { split($$1, u, "m"); split($$2, s, "m"); \
+	  printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' $(BUILD)/times/$@.rusage); \
+	echo "$@ $$wall $$cpu $$rc" > $(BUILD)/times/$@.txt; \
+	echo "time $@: wall $$wall s, CPU $$cpu s$$([ $$rc = 0 ] || echo ", failed")"; \
+	exit $$rc
 
 # The rules that block makefiles use (benches, tests, model tests) come first.
 # A bench is one Verilator build in build/<bench>/; a test is one run of a bench
 # with its plusargs, leaving build/<test>/<test>.log and .result (PASS or FAIL).
 # <bench>_BLOCK names its block (default volley_sync); <bench>_FLAGS adds
-# Verilator options.
+# Verilator options, <bench>_COPT sets its C++ optimization. A bench of a block
+# registered for coverage (COV_BLOCKS, tests/coverage/coverage.mk) is built once,
+# with line, branch and user coverage and the block's cover modules: its tests write
+# build/<test>/<test>.dat, which make coverage merges, and their time-out grows by
+# COV_TIMEOUT_SCALE. A bench with <bench>_NOCOV set stays a plain build (for long
+# runs that add no coverage; the report lists their tests as not measured).
 bench_block = $(or $($(1)_BLOCK),volley_sync)
 bench_sim_src = $(call flist,$($(call bench_block,$(1))_RTL_F)) $(call flist,$($(call bench_block,$(1))_SIM_F))
+bench_cov = $(if $($(1)_NOCOV),,$(filter $(call bench_block,$(1)),$(COV_BLOCKS)))
+bench_cov_src = $(if $(call bench_cov,$(1)),$($(call bench_block,$(1))_COV_SV))
+bench_cov_def = $(if $(call bench_cov,$(1)), -DCOV_TOP=V$($(1)_TOP))
+bench_cov_dep = $(if $(call bench_cov,$(1)),$($(call bench_block,$(1))_COV_SV) \
+  $($(call bench_block,$(1))_COV_VLT) $(COV_MAIN))
 define BENCH_RULE
 $(BUILD)/$(1)/V$($(1)_TOP): $$(call bench_sim_src,$(1)) $$($$(call bench_block,$(1))_CSRC) \
-  $$($$(call bench_block,$(1))_CHDR) $$($$(call bench_block,$(1))_COMMON_SV) $$($(1)_SRC)
+  $$($$(call bench_block,$(1))_CHDR) $$($$(call bench_block,$(1))_COMMON_SV) $$($(1)_SRC) \
+  $$(call bench_cov_dep,$(1))
 	@mkdir -p $(BUILD)/$(1)
-	@echo "build $(1)"
-	@$$(VERILATOR) $$(VFLAGS_BASE) $$($(1)_FLAGS) --Mdir $(BUILD)/$(1) --top-module $($(1)_TOP) \
-	  -CFLAGS "-O2 $$(addprefix -I$(CURDIR)/,$$($$(call bench_block,$(1))_CINC))" \
+	@echo "build $(1)$$(if $$(call bench_cov,$(1)), (with coverage))"
+	@$$(VERILATOR) $$(if $$(call bench_cov,$(1)),$$(COV_VFLAGS),$$(VFLAGS_BASE)) $$($(1)_FLAGS) \
+	  --Mdir $(BUILD)/$(1) --top-module $($(1)_TOP) \
+	  -CFLAGS "$$(or $$($(1)_COPT),$$(COPT)) $$(addprefix -I$(CURDIR)/,$$($$(call bench_block,$(1))_CINC))$$(call bench_cov_def,$(1))" \
+	  $$(if $$(call bench_cov,$(1)),$$($$(call bench_block,$(1))_COV_VLT)) \
 	  -f $$($$(call bench_block,$(1))_SIM_F) $$($$(call bench_block,$(1))_COMMON_SV) $$($(1)_SRC) \
-	  $$($$(call bench_block,$(1))_CSRC) > $(BUILD)/$(1)/build.log 2>&1 \
+	  $$(call bench_cov_src,$(1)) $$($$(call bench_block,$(1))_CSRC) \
+	  $$(if $$(call bench_cov,$(1)),$(CURDIR)/$$(COV_MAIN)) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
 endef
 
+test_timeout = $(or $($(1)_TIMEOUT),600)$(if $(call bench_cov,$($(1)_BENCH)), * $(COV_TIMEOUT_SCALE))
+test_cov_args = $(if $(call bench_cov,$($(1)_BENCH)),+verilator+coverage+file+$(1).dat)
 define TEST_RULE
 test-$(1): $(BUILD)/$($(1)_BENCH)/V$($($(1)_BENCH)_TOP)
 	@mkdir -p $(BUILD)/$(1)
-	@cd $(BUILD)/$(1) && { timeout $(or $($(1)_TIMEOUT),600) \
+	@rm -f $(BUILD)/$(1)/$(1).dat
+	@cd $(BUILD)/$(1) && { timeout $$$$(( $(call test_timeout,$(1)) )) \
 	  ../$($(1)_BENCH)/V$($($(1)_BENCH)_TOP) $(RUN_ARGS) +verilator+seed+$(or $($(1)_SEED),1) \
-	  $($(1)_ARGS) > $(1).log 2>&1; echo $$$$? > $(1).rc; } || true
+	  $($(1)_ARGS) $(call test_cov_args,$(1)) \
+	  > $(1).log 2>&1; echo $$$$? > $(1).rc; } || true
 	@if [ "$$$$(cat $(BUILD)/$(1)/$(1).rc)" = 0 ] && grep -q '^TEST PASSED' $(BUILD)/$(1)/$(1).log; \
 	  then echo PASS > $(BUILD)/$(1)/$(1).result; else echo FAIL > $(BUILD)/$(1)/$(1).result; fi
 	@echo "$(1): $$$$(cat $(BUILD)/$(1)/$(1).result)"
@@ -102,7 +156,7 @@ $(foreach t,$(SIM_TESTS),$(eval $(call TEST_RULE,$(t))))
 .PHONY: $(addprefix test-,$(TESTS)) $(addprefix lint-,$(BLOCKS)) $(addprefix elab-,$(BLOCKS))
 
 # ------------------------------------------------------------------ lint
-lint: $(addprefix lint-,$(BLOCKS))
+do-lint: $(addprefix lint-,$(BLOCKS))
 	@mkdir -p $(BUILD)/lint
 	verible-verilog-format --verify --inplace $(SV_ALL) 2>&1 | tee $(BUILD)/lint/format.log
 	@echo "lint: passed"
@@ -115,7 +169,7 @@ format:
 	verible-verilog-format --inplace $(SV_ALL)
 
 # ------------------------------------------------------------------ elab
-elab: $(addprefix elab-,$(BLOCKS))
+do-elab: $(addprefix elab-,$(BLOCKS))
 	@echo "elab: passed"
 
 $(addprefix elab-,$(BLOCKS)): elab-%:
@@ -126,20 +180,41 @@ $(addprefix elab-,$(BLOCKS)): elab-%:
 
 # ------------------------------------------------------------------ pnr
 # The stock OpenROAD flow on IHP SG13G2, outside the per-landing CI; results,
-# reports and logs in build/pnr/ (volley_sync) and build/pnr-<block>/.
+# reports and logs in build/pnr/ (volley_sync) and build/pnr-<block>/. Each layout
+# ends with its summary (flow/pnr_summary.tcl, run by the flow's own "run" target):
+# routing, router DRC, slack at each corner, size; it fails on any violation and on
+# any report it cannot read. pnr-summary-<block> reads a finished layout again.
 NUM_CORES ?= $(JOBS)
 volley_sync_FLOW := flow/config.mk
 fft_framer_FLOW := flow/fft_framer/config.mk
 agc_loop_FLOW := flow/agc_loop/config.mk
-.PHONY: $(addprefix pnr-,$(BLOCKS))
+# The requirements' one 80 MHz clock, checked against each block's constraints.
+PNR_CLOCK_PERIOD := 12.5
+pnr_work = $(CURDIR)/$(BUILD)/$(if $(filter volley_sync,$(1)),pnr,pnr-$(1))
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/$($(1)_FLOW) WORK_HOME=$(call pnr_work,$(1))
+# The flow's folders of a block (its nickname is the block's name).
+pnr_dir = $(call pnr_work,$(1))/$(2)/ihp-sg13g2/$(1)/base
+.PHONY: pnr pnr-tools $(addprefix pnr-,$(BLOCKS)) $(addprefix pnr-summary-,$(BLOCKS))
 pnr: pnr-volley_sync
 
-$(addprefix pnr-,$(BLOCKS)): pnr-%:
+pnr-tools:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -n "$${PDK_ROOT:-}" || { echo "pnr: PDK_ROOT is not set"; exit 1; }
-	@mkdir -p $(BUILD)/$(if $(filter volley_sync,$*),pnr,pnr-$*)
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$($*_FLOW) \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/$(if $(filter volley_sync,$*),pnr,pnr-$*) NUM_CORES=$(NUM_CORES)
+
+$(addprefix pnr-,$(BLOCKS)): pnr-%: pnr-tools
+	@mkdir -p $(call pnr_work,$*)
+	$(call pnr_flow,$*) NUM_CORES=$(NUM_CORES)
+	@$(MAKE) --no-print-directory pnr-summary-$*
+
+$(addprefix pnr-summary-,$(BLOCKS)): pnr-summary-%: pnr-tools
+	@rm -f $(call pnr_dir,$*,reports)/pnr_summary.txt
+	@rc=0; PNR_CLOCK_PERIOD=$(PNR_CLOCK_PERIOD) $(call pnr_flow,$*) -s run \
+	  RUN_SCRIPT=$(CURDIR)/flow/pnr_summary.tcl RUN_LOG_NAME_STEM=pnr_summary > /dev/null 2>&1 || rc=$$?; \
+	if [ -f $(call pnr_dir,$*,reports)/pnr_summary.txt ]; then cat $(call pnr_dir,$*,reports)/pnr_summary.txt; \
+	else tail -n 20 $(call pnr_dir,$*,logs)/pnr_summary.log 2>/dev/null || true; rc=1; \
+	  echo "pnr summary: FAIL (no summary written; log: $(call pnr_dir,$*,logs)/pnr_summary.log)"; fi; \
+	exit $$rc
 
 # ------------------------------------------------------------------ tests
 # volley_sync's model programs, built in build/model/.
@@ -148,9 +223,12 @@ $(BUILD)/model/%: tests/model/%.c $(MODEL_SRC) $(MODEL_HDR)
 	gcc -O2 -std=c11 -Wall -Wextra -Itests/model -o $@ $< $(MODEL_SRC) -lm
 
 # All tests; a failure listed in tests/known_issues.txt is reported, not fatal.
-test:
-	@rm -f $(foreach t,$(TESTS),$(BUILD)/$(t)/$(t).result)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)) || true
+# SLOW_TESTS (registered with the tests, longest first) start first, so that a
+# parallel run does not end on one of them.
+do-test:
+	@rm -f $(foreach t,$(TESTS),$(BUILD)/$(t)/$(t).result $(BUILD)/$(t)/$(t).dat)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) \
+	  $(addprefix test-,$(foreach t,$(SLOW_TESTS),$(filter $(t),$(TESTS))) $(filter-out $(SLOW_TESTS),$(TESTS))) || true
 	@pass=0; fail=0; known=0; \
 	for t in $(TESTS); do \
 	  r=$$(cat $(BUILD)/$$t/$$t.result 2>/dev/null || echo FAIL); \

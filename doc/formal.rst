@@ -70,15 +70,19 @@ detect         legal states only; det_o only in FINE to FROZEN,    smtbmc yices,
                long, their index after the last presented sample
                and less than 2^15 ahead; CORDIC requests only
                when it is ready
-engine         at every result P(n) and R(n) equal the direct      abc bmc3        bounded,
-               sums of section *Restart*, and the result carries                   40 clocks
-               its frame's configuration, on the reduced
-               configuration below
+engine         at every result P(n) and R(n) equal the direct      smtbmc yices    unbounded
+               sums of section *Restart*, and the result carries   and bitwuzla,
+               its frame's configuration, on the reduced           induction in
+               configuration below                                 four groups
+engine_slide   a window sum one sample on is the previous sum      smtbmc yices    unbounded
+               with the entering terms added and the leaving                       (no state)
+               ones taken away, for any terms, windows of 2 and 4
 =============  ==================================================  ==============  ==========
 
 The k-induction proofs carry strengthening invariants on the unit's own
 state (counters, pipeline, configuration, against the reference), named
-``a_inv_*`` in the harness and proved with the properties.
+``a_inv_*`` in the harness (``INV_*`` in the engine harness) and proved with
+the properties.
 
 Assumptions
 -----------
@@ -119,6 +123,8 @@ ring addresses   ring_ram            below depth = 4096: the scheduler masks its
                                      addresses to the depth
 sample range     engine              I and Q are 2-bit signed values: the reduced
                                      configuration, below
+slide lemma      engine              the window sums slide as proof engine_slide
+                                     proves for any terms
 ===============  ==================  ================================================
 
 The ring proof runs over a proof model of the SRAM macro written from
@@ -132,34 +138,66 @@ The engine invariant
 The harness connects vs_slot_sched, vs_mul and vs_corr to a ring of its
 own on a reduced configuration: short_len 2 (coarse L = W = 2, WR = 4),
 fine_lag 3, fine_win 4 (WR = 4), depth 8. Strobe timing, arm pulses,
-reset, the freeze and restart commands (index and configuration) are
-free within the assumptions above. The harness keeps the last nine
-samples of the running frames (zero before the arm point) and forms P
-and R of every frame from the definitions of sections *Bit-true
-arithmetic* and *Restart*: P over k = max(t0, n-W+1) .. n, R over
-k = max(t0, n-WR+1) .. n, x[j] = 0 for j < 0. I and Q are restricted to
-2-bit signed values (-2 .. 1): the proof covers which terms enter and
-leave, the lags, masks, restarts, signs and loads, and leaves the full
-12-bit arithmetic to the simulation benches (``unit_engine`` and the
-top-level checker, both against direct sums). Its strengthening
-invariants relate the ring to the kept samples, the scheduler's
-configuration, pending restart and fill counters to the reference, and
-the accumulators to the sums of the newest frame (R from its cycle 11,
-P from 15) and of the frame before (until its first product lands).
+reset, the freeze, restart commands (index and configuration) and
+readout reads are free within the assumptions above. I and Q are
+restricted to 2-bit signed values (-2 .. 1): the proof covers which
+terms enter and leave, the lags, masks, restarts, signs, loads and the
+35-bit wrap-around sums, and leaves the 12-bit products to the
+simulation benches (``unit_engine`` and the top-level checker, both
+against direct sums).
 
-**This proof is bounded.** ``make formal`` checks the invariant for 40
-clocks from reset (abc bmc3, 200 to 300 s): the arm pulse and the first
-two frames at 16 clocks per sample, or one at a slower rate, with their
-masks and a restart command between them. Filled windows, leaving terms
-and restarts after many samples are not reached. Two attempts at an
-unbounded proof did not decide within the target's time: abc pdr ran
-7 minutes without converging, and k-induction over 20 clocks with the
-invariants above (smtbmc with yices and with bitwuzla) passed its base
-case in about 3 minutes and left the induction step undecided after
-more than 10 minutes. That attempt is kept as ``make
-formal-engine_induction`` (task ``induction`` of the same harness, one
-hour limit), outside ``make formal``. The full invariant is checked in
-simulation at every result by the top-level checker and ``unit_engine``.
+The harness keeps a shadow shift register of the last nine samples of
+the running frames (L + W of the fine configuration for the newest frame
+and the one before it, zero before the arm point) and forms P and R of a
+frame from the definitions of sections *Bit-true arithmetic* and
+*Restart*: P over k = max(t0, n-W+1) .. n, R over
+k = max(t0, n-WR+1) .. n, as window sums of the products of the shadow
+at each position. A frame tracker follows the newest frame and the one
+before it (context, frame cycle). The invariants, immediate assertions
+over one clock, pin every register of the three units and the ring to
+the shadow and that context, cycle by cycle of the slot table:
+
+* the scheduler's stages, frame end, context, masks and leave
+  conditions, sample registers, RAM requests in slots 1 to 4 (address,
+  destination, write data) and no table destination outside them;
+* the ring words at the lagged addresses equal to the shadow (x[n] from
+  cycle 5), the read register, the operand words A, B and C;
+* the multiplier's request in slots 2 to 16 (command; operands and
+  product in slots 2 to 13), its response one clock later;
+* each accumulator: the sum of the frame before until the newest
+  frame's first product lands, then, product by product, that sum plus
+  the landed terms, and from cycle 11 (R), 13 (P real) and 15 (P
+  imaginary) the newest frame's direct sum.
+
+The step from the frame before to the newest frame is the slide lemma:
+the window sum one sample on equals the previous window sum with the
+entering terms added and, once the window is full, the leaving ones
+taken away. It is written once, in ``fv_engine_sums_pkg``, proved on free
+35-bit terms for windows of 2 and 4 (proof ``engine_slide``, tasks
+``slide_w2`` and ``slide_w4``), and assumed by the engine harness on its
+own terms.
+
+The invariants and properties fall into four groups: control (the
+tracker, the scheduler, the ring, the multiplier), R, the real part of
+P and its imaginary part. Each group is one task, proved by induction
+over one clock with the other groups as its hypothesis one clock
+earlier (``GOAL`` of the harness): each task's induction step is the
+step of the whole set for its group, and each hypothesis at a clock is
+proved by its own task's base case or step at the clock before, so the
+four tasks together prove the whole set. The planted faults below show
+each group failing on its own faults.
+
+**Run** (each task of ``tests/formal/engine.sby`` through
+``run_proof.sh`` as ``make formal`` runs its proofs, six in parallel on 8
+cores beside other builds): ``slide_w2`` 1 s, ``slide_w4`` 27 s,
+``control`` 28 s, ``sum_r`` 24 s, ``sum_pre`` 48 s, ``sum_pim`` 53 s,
+all proved. The same invariants as one task (every group a goal) did
+not finish (stopped after 15 minutes with yices, 9 with bitwuzla), and earlier
+attempts without the per-cycle invariants did not decide either (abc
+pdr 7 minutes; k-induction over 20 clocks, step undecided after 15
+minutes). With 12-bit samples no group finished within 27 minutes. The
+task ``bounded`` (abc bmc3, 40 clocks from reset, the properties alone,
+205 s) is the check that stood in for the proof before.
 
 Concurrent assertions
 ---------------------
@@ -219,7 +257,14 @@ readout       valid raised without waiting for        a_valid_rise_next_low
               ro_next_i low
 readout       ro_last_o one sample early              a_inv_bytes (induction)
 detect        t0 = n + 1 instead of n + 3             a_restart_future (induction)
-engine        x[n-L] never masked                     a_inv_p_done
+engine        x[n-L] never masked                     the scheduler's context
+                                                      (control; induction); P
+                                                      (bounded)
+engine        a subtraction without its carry in      R, P real and imaginary
+                                                      parts (sum_r, sum_pre,
+                                                      sum_pim; induction); P's
+                                                      imaginary part (bounded)
+engine_slide  leaving terms only once n - W > t0      a_slide
 ============  ======================================  ==============================
 
 "(induction)": the fault shows only after more clocks than the base

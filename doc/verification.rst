@@ -18,9 +18,10 @@ test      every unit and top-level test and the model's own checks, fixed seeds,
           assertions on, random initial state; prints ``N passed, N failed``
 elab      Yosys with read_slang reads the whole design under SYNTHESIS and fails
           on any latch, combinational loop, undriven or multiply driven net
-coverage  every unit and top-level test again with Verilator line, branch and
-          user coverage, merged: at least 90 % of lines and of branches in each
-          module, every cover point of section *Cover points* hit
+coverage  the data of every unit and top-level test (their benches are built
+          with Verilator line, branch and user coverage), merged: at least 90 %
+          of lines and of branches in each module, every cover point of section
+          *Cover points* hit
 formal    the SymbiYosys proofs of section *Proofs*
 mutants   the 30 deliberate test bugs of ``tests/mutants/mutants.tsv``, each on a
           copy of the tree, run against the test named for it: every one killed,
@@ -139,16 +140,19 @@ The list of known issues is in the README.
 Cover points
 ------------
 
-``make coverage`` rebuilds every bench of the block with Verilator line,
-branch and user coverage (``build/cov/<bench>/``), runs every unit and
-top-level test there (``build/cov/run/<test>/``), merges the data with
-``verilator_coverage`` and writes the report to ``build/coverage/``:
+Every bench of the block is built once, with Verilator line, branch and
+user coverage, so that each unit and top-level test writes its coverage data
+as it runs (``build/<test>/<test>.dat``). ``make coverage`` merges the data
+of these runs (run just before by ``make test`` in the same invocation, else
+by itself) with ``verilator_coverage`` and writes the report to
+``build/coverage/volley_sync/``:
 lines and branches per module, every cover point with the tests whose
 own data hit it, the exclusions with their reasons. It fails unless
 every module has 90 % of its lines and 90 % of its branches covered and
 every cover point below is hit; a failing run fails it too, except a
 test listed as a known issue, whose data still count. The last line is
-``coverage: N modules passed, N failed; cover points: N hit, N missed``.
+``coverage volley_sync: N modules passed, N failed; cover points: N hit, N
+missed``.
 
 The cover points are covergroups and cover properties of the cover
 modules in ``tests/coverage/``, bound into every instance of their unit,

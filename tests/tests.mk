@@ -37,6 +37,11 @@ BENCHES += top
 top_TOP := tb_top
 top_SRC := $(sort $(wildcard tests/top/*_pkg.sv)) $(filter-out %_pkg.sv,$(sort $(wildcard tests/top/*.sv)))
 
+# Benches whose build costs far more than their runs are compiled at -O1 (measured
+# at -O2: unit_readout's build 488 s of CPU against a 6 s run, the others 35 to 107 s
+# against runs of 2 s or less).
+$(foreach b,unit_sync unit_front unit_ring_ram unit_cordic unit_readout,$(eval $(b)_COPT := -O1))
+
 # Unit tests: the bench's name is the test's name.
 $(foreach b,unit_sync unit_front unit_ring_ram unit_engine unit_cordic unit_readout unit_detect,\
   $(eval SIM_TESTS += $(b))$(eval $(b)_BENCH := $(b)))
@@ -87,6 +92,13 @@ $(eval $(call MODEL_TEST_RULE,model_false_alarm,$(BUILD)/model/false_alarm,\
   $(BUILD)/model/false_alarm tests/cases/model_false_alarm.txt))
 $(eval $(call MODEL_TEST_RULE,model_transients,$(BUILD)/model/transients,\
   $(BUILD)/model/transients tests/cases/model_transients.txt))
+
+# The longest runs, longest first (CPU time of their coverage runs: top_transients
+# 335 s, top_transients_impulse 170 s, unit_detect 165 s, top_transients_ringing 155 s,
+# top_stream 113 s, top_after_transient 97 s, top_targets 86 s); make test starts them
+# first. Companion blocks append theirs.
+SLOW_TESTS := top_transients top_transients_impulse unit_detect top_transients_ringing top_stream \
+  top_after_transient top_targets $(SLOW_TESTS)
 
 # Companion blocks append their tests to TESTS in their own tests.mk.
 TESTS += $(MODEL_TESTS) $(SIM_TESTS)

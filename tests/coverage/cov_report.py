@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Coverage report of volley_sync from Verilator's merged data: line and branch
+"""Coverage report of one block from Verilator's merged data: line and branch
 figures per RTL module (the lcov file of verilator_coverage --write-info), the
-test plan's cover points (covergroup bins and cover properties of the merged
-data file), the test runs and the exclusions; exits 1 on any miss or failure."""
+test plan's cover points (covergroup bins and cover properties of the block's
+cover modules in the merged data file), the test runs and the exclusions; exits 1
+on any miss or failure."""
 
 import argparse
 import collections
@@ -11,8 +12,6 @@ import pathlib
 import re
 import sys
 
-LINE_GOAL = 90.0
-BRANCH_GOAL = 90.0
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
 INFO_RE = re.compile(r"^(TN|SF|DA|BRDA|BRF|BRH|LF|LH|FN|FNDA|FNF|FNH):?(.*)$|^end_of_record$")
 
@@ -45,11 +44,26 @@ def point_id(key):
     return None
 
 
-def is_cover_point(key):
-    """A covergroup bin or a cover property of a cover module of tests/coverage."""
+def is_cover_point(key, cover_files):
+    """A covergroup bin or a cover property of one of the block's cover modules."""
     f = fields(key)
-    return f.get("f", "").startswith("tests/coverage/") and \
+    return f.get("f", "") in cover_files and \
         f.get("page", "").startswith(("v_user/", "v_covergroup/"))
+
+
+def bound_cover_files(cover_files):
+    """The cover module files bound into each RTL module: {module: {file}}."""
+    defined, binds = {}, []
+    for path in cover_files:
+        text = re.sub(r"//.*", "", pathlib.Path(path).read_text())
+        for name in re.findall(r"^\s*module\s+(\w+)", text, re.M):
+            defined[name] = path
+        binds += re.findall(r"^\s*bind\s+(\w+)\s+(\w+)", text, re.M)
+    out = collections.defaultdict(set)
+    for target, cover in binds:
+        if cover in defined:
+            out[target].add(defined[cover])
+    return out
 
 
 def wiring_only(path):
@@ -60,14 +74,21 @@ def wiring_only(path):
 
 def main():
     ap = argparse.ArgumentParser()
+    ap.add_argument("--block", required=True)
     ap.add_argument("--out", required=True)
     ap.add_argument("--runs", required=True)
     ap.add_argument("--tests", required=True)
+    ap.add_argument("--plain-tests", default="")
     ap.add_argument("--known", required=True)
-    ap.add_argument("--rtl-list", required=True)
+    ap.add_argument("--modules", required=True)
+    ap.add_argument("--cover-sv", required=True)
     ap.add_argument("--points", required=True)
     ap.add_argument("--exclusions", required=True)
+    ap.add_argument("--line-goal", type=float, required=True)
+    ap.add_argument("--branch-goal", type=float, required=True)
     args = ap.parse_args()
+    cover_files = set(args.cover_sv.split())
+    line_goal, branch_goal = args.line_goal, args.branch_goal
     out = pathlib.Path(args.out)
     errors = []
     report = []
@@ -95,23 +116,25 @@ def main():
         if not has_dat:
             errors.append(f"test {t} wrote no coverage data")
         report.append(f"  {t:24s} {result:5s} data {'yes' if has_dat else 'MISSING'}  {note}")
+    for t in args.plain_tests.split():
+        report.append(f"  {t:24s} not measured (plain build, <bench>_NOCOV)")
 
-    # Hierarchy of the cover points, read again below with their counts.
-    top_hier = set()
+    # Cover module files with data, read again below with their counts.
+    with_data = set()
     for line in open(out / "merged.dat"):
         m = POINT_RE.match(line.rstrip("\n"))
-        if m and is_cover_point(m.group(1)):
-            top_hier.add(fields(m.group(1)).get("h", ""))
+        if m and is_cover_point(m.group(1), cover_files):
+            with_data.add(fields(m.group(1)).get("f", ""))
+    bound = bound_cover_files(cover_files)
 
     # ---- RTL modules and lcov figures
     modules = []
-    for line in open(args.rtl_list):
-        line = line.split("//")[0].strip()
-        if not line or line.startswith("-"):
-            continue
-        text = pathlib.Path(line).read_text()
+    if not args.modules.split():
+        errors.append("no module to measure")
+    for path in args.modules.split():
+        text = pathlib.Path(path).read_text()
         if re.search(r"^\s*module\s", text, re.M):
-            modules.append(line)
+            modules.append(path)
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
     current = None
@@ -139,7 +162,7 @@ def main():
     for path in modules:
         name = pathlib.Path(path).stem
         ln, br = lines.get(path), branches.get(path, {})
-        if not ln and wiring_only(path) and any(".u_cov_top." in h for h in top_hier):
+        if not ln and wiring_only(path) and bound.get(name, set()) & with_data:
             n_pass += 1
             report.append(f"  {name:28s} {'0/0':>13s}        {'0/0':>13s}         pass "
                           "(instances only; simulated: its bound cover module has data)")
@@ -153,14 +176,14 @@ def main():
         b_hit, b_all = sum(1 for c in br.values() if c), len(br)
         l_pct = 100.0 * l_hit / l_all
         b_pct = 100.0 * b_hit / b_all if b_all else 100.0
-        ok = l_pct >= LINE_GOAL and b_pct >= BRANCH_GOAL
+        ok = l_pct >= line_goal and b_pct >= branch_goal
         n_pass += ok
         n_fail += not ok
         if not ok:
             errors.append(f"module {name}: lines {l_pct:.1f} %, branches {b_pct:.1f} %")
         report.append(f"  {name:28s} {l_hit:6d}/{l_all:<6d} {l_pct:6.1f} {b_hit:6d}/{b_all:<6d} "
                       f"{b_pct:6.1f}  {'pass' if ok else 'FAIL'}")
-    report.append(f"  goal: {LINE_GOAL:.0f} % of lines and {BRANCH_GOAL:.0f} % of branches in each module")
+    report.append(f"  goal: {line_goal:g} % of lines and {branch_goal:g} % of branches in each module")
 
     # ---- cover points of the merged data
     hits = collections.defaultdict(int)
@@ -172,7 +195,7 @@ def main():
         if not m:
             errors.append(f"merged.dat:{n}: unparsed line: {line[:80]}")
             continue
-        if not is_cover_point(m.group(1)):
+        if not is_cover_point(m.group(1), cover_files):
             continue
         pid = point_id(m.group(1))
         if pid is None:
@@ -188,7 +211,7 @@ def main():
             continue
         for line in open(dat):
             m = POINT_RE.match(line.rstrip("\n"))
-            if m and int(m.group(2)) and is_cover_point(m.group(1)):
+            if m and int(m.group(2)) and is_cover_point(m.group(1), cover_files):
                 by_test[point_id(m.group(1))].add(t)
 
     report.append("")
@@ -224,7 +247,7 @@ def main():
     # ---- exclusions: each group of coverage_off lines has its reason in the
     # comment lines just before it
     report.append("")
-    report.append("Exclusions (tests/coverage/exclusions.vlt)")
+    report.append(f"Exclusions ({args.exclusions})")
     reason = []
     in_group = False
     n_excl = 0
@@ -254,7 +277,7 @@ def main():
         report.append("Failures")
         report.extend(f"  {e}" for e in errors)
     report.append("")
-    report.append(f"coverage: {n_pass} modules passed, {n_fail} failed; "
+    report.append(f"coverage {args.block}: {n_pass} modules passed, {n_fail} failed; "
                   f"cover points: {p_hit} hit, {p_miss} missed")
     text = "\n".join(report) + "\n"
     (out / "report.txt").write_text(text)

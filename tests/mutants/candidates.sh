@@ -1,10 +1,16 @@
 #!/usr/bin/env bash
-# Lists the RTL lines of volley_sync that a planted fault may go on, one "file:line
-# tag" a line (tag control or datapath); tests/mutants/mutants.tsv draws its lines
-# from this list with shuf, by the command in its header.
+# Lists the RTL lines of a block that a planted fault may go on, one "file:line tag" a
+# line (tag control or datapath); a block's mutant table draws its lines from this
+# list with shuf, by the command in its header. The argument is the block's synthesis
+# file list; without one, volley_sync's units in the order of its table's draw.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
-python3 - rtl/vs_*.sv rtl/volley_sync.sv <<'PY'
+if [ $# -eq 0 ]; then
+    files=(rtl/vs_*.sv rtl/volley_sync.sv)
+else
+    mapfile -t files < <(grep -v '^\s*\(//\|-f\|$\)' "$1")
+fi
+python3 - "${files[@]}" <<'PY'
 # Candidates: the lines between a module's (or the package's) header and its
 # assertion section that hold an assignment, a condition (if, case, case label,
 # for), a function's return value, an instance's port connection, a localparam with
@@ -51,7 +57,12 @@ def declarations(text):
             types.setdefault(m.group(4), (m.group(1), one_bit(m.group(1), m.group(3))))
     return types, fields
 
-pkg_types, pkg_fields = declarations(open('rtl/vs_pkg.sv').read())
+pkg_types, pkg_fields = {}, {}
+for path in sys.argv[1:]:
+    if path.endswith('_pkg.sv'):
+        types, fields = declarations(open(path).read())
+        pkg_types.update(types)
+        pkg_fields.update(fields)
 for path in sys.argv[1:]:
     text = open(path).read()
     lines = text.split('\n')

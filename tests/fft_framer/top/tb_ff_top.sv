@@ -461,6 +461,7 @@ module tb_ff_top;
   // except in an abandon clock, where a value on it is not taken; the values are kept
   // by window for the check against the block model once the window is delivered.
   task automatic capture_load();
+`ifndef GATE_LEVEL
     int m_list, m_kind, m_index, m_n, m_valid;
     string key;
     if (ffm_ctl_abandon_clock() != 0) return;
@@ -492,6 +493,7 @@ module tb_ff_top;
       loaded[key].yq[loaded[key].n] = int'(dut.ld.q);
     end
     loaded[key].n++;
+`endif
   endtask
 
   function automatic logic [64:0] out_word();
@@ -616,6 +618,7 @@ module tb_ff_top;
   // The engine's loaded values against the model's derotated ones, and the SQNR of the
   // output against a double-precision DFT of those same values.
   task automatic check_loaded_and_sqnr(input int w);
+`ifndef GATE_LEVEL
     int yi, yq;
     int kind, index, inv, start, ph, e, list, too_old;
     real rr, ri, sig, err, scale, sq;
@@ -671,6 +674,7 @@ module tb_ff_top;
     sqnr_sum += sq;
     sqnr_n++;
     loaded.delete(key);
+`endif
   endtask
 
   // ---------------------------------------------------------------- abandon rule
@@ -752,23 +756,29 @@ module tb_ff_top;
 
   task automatic abandon_props();
     int m_list, m_kind, m_index, m_start, m_phase, m_valid, k, i;
+    bit win_ok;
     m_valid = ffm_ctl_win_o(m_list, m_kind, m_index, m_start, m_phase);
-    if (m_valid != int'(dut.win.valid))
-      fail($sformatf("win_o %0d, the clock-level model %0d", dut.win.valid, m_valid));
-    else if (m_valid != 0) begin
-      if (int'(dut.win.meta.kind) != m_kind || int'(dut.win.meta.index) != m_index ||
-          int'(dut.win.start) != m_start || int'(dut.win.phase) != m_phase)
-        fail($sformatf(
-             "win_o kind %0d index %0d start %0d phase %0d, the model %0d %0d %0d %0d",
-             dut.win.meta.kind,
-             dut.win.meta.index,
-             dut.win.start,
-             dut.win.phase,
-             m_kind,
-             m_index,
-             m_start,
-             m_phase
-             ));
+`ifdef GATE_LEVEL
+    win_ok = 1'b1;  // the netlist has no framer port: the model's win_o alone
+`else
+    win_ok = m_valid == int'(dut.win.valid);
+    if (!win_ok) fail($sformatf("win_o %0d, the clock-level model %0d", dut.win.valid, m_valid));
+    else if (m_valid != 0 && (int'(dut.win.meta.kind) != m_kind ||
+             int'(dut.win.meta.index) != m_index || int'(dut.win.start) != m_start ||
+             int'(dut.win.phase) != m_phase))
+      fail($sformatf(
+           "win_o kind %0d index %0d start %0d phase %0d, the model %0d %0d %0d %0d",
+           dut.win.meta.kind,
+           dut.win.meta.index,
+           dut.win.start,
+           dut.win.phase,
+           m_kind,
+           m_index,
+           m_start,
+           m_phase
+           ));
+`endif
+    if (win_ok && m_valid != 0) begin
       n_sent_total++;
       if (p_refs.exists(m_list)) begin
         first_window_of(p_refs[m_list], k, i);
@@ -1465,6 +1475,9 @@ module tb_ff_top;
     int labels  [$];
     int n_zero;
     int w_first;
+`ifdef GATE_LEVEL
+    fail("the wrap test forces the framer's symbol index: RTL only");
+`else
     if (CP_LEN != 0) begin
       fail("the wrap test needs cp_len = 0");
       return;
@@ -1540,6 +1553,7 @@ module tb_ff_top;
     if (n_missing != 0) fail("a window was missing after reset");
     keep_windows = 1'b0;
     kept = {};
+`endif
   endtask
 
   // A pulse in every state of the block against the clock-level model (specification,
