@@ -51,6 +51,14 @@ each part is scaled by 1/sqrt(number of subcarriers); random draws are
 made in the order short symbol, element C, payload, taps, noise. Noise,
 tone and short-only streams report the boundary -1.
 
+Fixed preamble. For the channel estimator, whose reference spectrum a
+host loads once, ``vsm_gen_fixed_preamble`` draws the short symbol and
+element C from one named seed, the same for every frame, and everything
+else (payload, taps, noise) from the frame's seed. It is off by default;
+with it off every stream is the same as before the option existed.
+Accessors give a frame's element C and payload signs per bin and its
+taps, for the benches' true channel.
+
 Mains switching transients
 --------------------------
 

@@ -55,11 +55,7 @@ if [[ $expect == equivalent:* ]]; then
     exit 0
 fi
 
-# The bench is compiled at -O1 (MUTANT_COPT; a bench's own <bench>_COPT still holds): a
-# mutant's rebuild recompiles the flattened design, and its run is mostly cut short by
-# the first mismatch.
-(cd "$work" && make --no-print-directory test-"$test" BUILD=build JOBS=1 COPT="${MUTANT_COPT:--O1}" \
-    PYTHON="${PYTHON:-python3}") \
+(cd "$work" && make --no-print-directory test-"$test" BUILD=build JOBS=1 PYTHON="${PYTHON:-python3}") \
     > "$work/make.log" 2>&1
 bench_log="$work/build/$test/$test.log"
 rc=$(cat "$work/build/$test/$test.rc" 2>/dev/null || echo none)
