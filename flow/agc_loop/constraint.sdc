@@ -10,5 +10,7 @@ set_clock_uncertainty 0.25 [get_clocks clk]
 # the others, so that the flow buffers it and no timing exception is needed.
 set_input_delay [expr 0.3 * $clk_period] -clock clk [get_ports {smp_valid_i smp_i_i[*] smp_q_i[*]}]
 set_input_delay [expr 0.3 * $clk_period] -clock clk [get_ports {enable_i hold_i target_i[*]}]
+# The host's gain load comes from a flop of the host interface on the same clock.
+set_input_delay [expr 0.3 * $clk_period] -clock clk [get_ports {load_i load_gain_i[*]}]
 set_input_delay [expr 0.3 * $clk_period] -clock clk [get_ports rst_n]
 set_output_delay [expr 0.3 * $clk_period] -clock clk [all_outputs]

@@ -7,32 +7,33 @@ powerline adapter chip, in synthesizable SystemVerilog for IHP SG13G2 at
 | block | what it does |
 | --- | --- |
 | `volley_sync` | watches 12-bit I/Q ADC samples (at most one per 16 clocks), detects an OFDM preamble by delayed autocorrelation (Schmidl-Cox, coarse over 64-sample short symbols with the energy of both halves, fine over a 512-sample repeated element C), ignores mains switching transients, estimates the carrier offset with one serial 16-iteration CORDIC, freezes a 4096-sample ring of raw samples around the frame and reads a header and the whole capture out on a byte-wide four-phase handshake. One 12x12 multiplier and one single-port SRAM macro (RM_IHPSG13_1P_2048x64_c2_bm_bist) are shared by a fixed 16-slot schedule; the sums are exact integers and there is no divider. |
-| `fft_framer` | takes the same samples, volley_sync's symbol-start pulse and offset, keeps a 2,048-sample lookback ring, frames the last two copies of element C and every payload symbol (cyclic prefix stripped, a few samples of back-off into it), derotates by the offset and transforms each window with a memory-based 512-point FFT in block floating point; 512 bins per window on a valid/ready stream. |
-| `agc_loop` | measures the energy of the same samples over a power-of-two window on one multiplier, converts it to a level in 1/16 dB without a divider, and steers a 6-bit analog gain code toward a target with a hysteretic dead band, fast attack, slow decay, an immediate step down on clipping, blanking after every change and a hold input (volley_sync's det_o). |
+| `fft_framer` | takes the same samples, volley_sync's symbol-start pulse and offset, keeps a 2,048-sample lookback ring, frames the last two copies of element C and every payload symbol (cyclic prefix stripped, a few samples of back-off into it), derotates by the offset and transforms each window with a memory-based 512-point FFT in block floating point; 512 bins per window on a valid/ready stream. A new pulse abandons the windows of an earlier one that have not begun to unload, so both reference windows of every pulse come out in every state. |
+| `agc_loop` | measures the energy of the same samples over a power-of-two window on one multiplier, converts it to a level in 1/16 dB without a divider, and steers a 6-bit analog gain code toward a target: a proportional step (error times a shift-and-add reciprocal of the stage's dB per code) while the error is large, fixed steps and a hysteretic dead band while tracking, an immediate step down on clipping, blanking after every change, a host gain load, a hold input (volley_sync's det_o) with an optional timeout, and an RSSI referred to the block's input. |
+| `chan_est` | takes fft_framer's stream, divides the host's reference spectrum of element C once at load (radix-2 non-restoring, reciprocal table and a copy of reference window 0 in one 512x64 macro), and per frame sends the channel estimate Ĥ = (X0 + X1) x R per bin as a window of its own kind in place of reference window 1, then the payload windows unchanged; signal, noise and SNR of the two copies in 1/16 dB by a leading-one log converter. |
 
 Each block has its own top module, package with its configuration
 struct, file lists, specification chapter, tests and flow settings, and
 is usable alone. The specification is in `doc/` (reStructuredText, start
-at `doc/index.rst`; the companions in `doc/fft_framer/` and
-`doc/agc_loop/`); the RTL, the reference models and the tests are written
-from it.
+at `doc/index.rst`; the companions in `doc/fft_framer/`,
+`doc/agc_loop/` and `doc/chan_est/`); the RTL, the reference models and
+the tests are written from it.
 
 ## Layout
 
 | path | contents |
 | --- | --- |
-| `doc/` | specification: volley_sync's chapters, `formal.rst` (proofs), `fft_framer/`, `agc_loop/` |
+| `doc/` | specification: volley_sync's chapters, `formal.rst` (proofs), `fft_framer/`, `agc_loop/`, `chan_est/` |
 | `rtl/` | volley_sync, one module per file; `volley_sync.f` (synthesis), `volley_sync_sim.f` (simulation: adds `rtl/sim/`) |
-| `rtl/fft_framer/`, `rtl/agc_loop/` | the companion blocks, with their own file lists |
+| `rtl/fft_framer/`, `rtl/agc_loop/`, `rtl/chan_est/` | the companion blocks, with their own file lists |
 | `rtl/sim/` | the project's behavioral models of the SRAM macros (simulation only) |
 | `tests/model/`, `tests/common/` | volley_sync's C reference model (generator with mains transients, bit-true estimator, double-precision scorer), its checks, its DPI-C package |
 | `tests/unit/`, `tests/top/` | volley_sync's unit benches and top-level bench (Verilator) |
-| `tests/fft_framer/`, `tests/agc_loop/` | each companion's model, benches and `tests.mk` |
-| `tests/formal/`, `tests/coverage/`, `tests/mutants/`, `tests/gl/` | proofs, coverage, deliberate test bugs, gate-level check of volley_sync |
+| `tests/fft_framer/`, `tests/agc_loop/`, `tests/chan_est/` | each companion's model, benches, `tests.mk`, and (fft_framer, agc_loop) its proofs, cover modules and deliberate test bugs |
+| `tests/formal/`, `tests/coverage/`, `tests/mutants/`, `tests/gl/` | volley_sync's proofs, the coverage, mutant and gate-level machinery of every block |
 | `tests/cases/` | seed names and case lists written for these tests |
 | `tests/tests.mk` | registry of volley_sync's benches and tests; `tests/known_issues.txt` the tests known to fail |
 | `lint/` | lint waivers and Yosys elaboration checks, one set per block |
-| `flow/` | OpenROAD flow settings and constraints: volley_sync in `flow/`, companions in `flow/<block>/` |
+| `flow/` | OpenROAD flow settings and constraints: volley_sync in `flow/`, companions in `flow/<block>/`; `flow/pnr_summary.tcl` reads a finished layout's reports |
 
 ## Build and test
 
@@ -58,17 +59,31 @@ needs and runs exactly it.
 * `make elab`: Yosys reads each block as synthesis sees it and fails on
   an unresolved module, a latch, a combinational loop, an undriven or a
   multiply driven net, or an inferred memory instead of a macro.
-* `make coverage`: volley_sync's tests again with Verilator line, branch
-  and user coverage, merged; fails under 90 % of lines or branches in
-  any module, or on any cover point of the test plan not hit.
-* `make formal`: the SymbiYosys proofs of `doc/formal.rst`.
-* `make mutants`: the 30 deliberate test bugs of
-  `tests/mutants/mutants.tsv`, each applied to a copy of the tree and
-  run against the test named for it.
+* `make coverage`: merges the line, branch and user coverage that the
+  tests of `make test` write (the benches of a block registered for
+  coverage are built once, instrumented, and serve both targets; run
+  alone it runs those tests itself); fails under 90 % of lines or
+  branches in any module of a registered block, or on any cover point of
+  its test plan not hit. Registered today: volley_sync.
+* `make formal`: the SymbiYosys proofs of volley_sync (`doc/formal.rst`),
+  fft_framer (`doc/fft_framer/formal.rst`) and agc_loop
+  (`doc/agc_loop/formal.rst`); an undecided proof fails.
+* `make mutants`: the 30 deliberate test bugs of each registered block's
+  table (volley_sync: `tests/mutants/mutants.tsv`), each applied to a
+  copy of the tree and run against the test named for it.
+* Each of these six targets ends with a line `time <target>: wall N s,
+  CPU N s`, and `.ci/run` prints the table of all six. Verilator's C++
+  goes through ccache where it is installed (`.ci/run` installs it), so a
+  mutant's rebuild recompiles only what its fault changes.
 * `make test-<name>`, `make formal-<proof>` run one.
-* `make pnr` (volley_sync), `make pnr-fft_framer`, `make pnr-agc_loop`:
-  the stock OpenROAD flow into `build/pnr/` and `build/pnr-<block>/`,
-  outside CI. `make gl` then checks volley_sync's routed netlist.
+* `make pnr` (volley_sync), `make pnr-<block>`: the stock OpenROAD flow
+  into `build/pnr/` and `build/pnr-<block>/`, outside CI, ending with the
+  summary of `flow/pnr_summary.tcl` (nets routed, router DRC, worst setup
+  and hold slack at each corner, clock, instances, utilization, die); the
+  summary fails on any violation and on any report or figure it cannot
+  read, and `make pnr-summary-<block>` prints it again. `make gl-<block>`
+  (`make gl` for volley_sync) then checks that block's routed netlist:
+  reset from X in Icarus and one top-level test on the netlist.
 
 Simulation runs with assertions on and random initial state
 (`--x-initial unique`, `+verilator+rand+reset+2`) on fixed seeds.
@@ -135,10 +150,20 @@ counted (header byte 31, format 0x02); the fine energy condition is
 * `make coverage`: all 10 modules at or above 90 % of lines and branches
   (lowest: vs_cordic, 92.6 % of lines, 90.0 % of branches); 38 of 38
   cover points hit.
-* `make formal`: 9 unbounded k-induction proofs (front end at 16 and 255
-  clocks per sample, synchronizer, multiplier, ring wrapper, CORDIC,
-  scheduler, readout, detector) and the engine invariant as a bounded
-  check (below); 119 s in CI's run.
+* `make formal`: 15 unbounded k-induction proofs: the front end at 16
+  and 255 clocks per sample, synchronizer, multiplier, ring wrapper,
+  CORDIC, scheduler, readout, detector, and the engine invariant (P and
+  R equal the direct sums at every result, however long the block runs)
+  in six tasks on a reduced configuration with 2-bit samples: the slide
+  lemma of the window sums at both window lengths, and the harness's
+  invariants (a shadow shift register of the last nine samples, the ring
+  words at the lagged addresses, every register of the scheduler, the
+  multiplier and the accumulators tied to it cycle by cycle) in four
+  groups, each assuming the others one clock earlier; between 1 and 53 s
+  each beside other builds. Planted faults (a lagged sample never
+  masked, a subtraction without carry, a wrong leave condition) fail
+  them. The earlier bounded check (40 clocks from reset, 205 s) is kept
+  as `make formal-engine_bounded`, outside `make formal`.
 * `make mutants` (8 minutes in CI's run): of the 30 faults on lines
   drawn once with shuf (15 in control logic, across the units; vs_corr
   drew none), 23 killed by their
@@ -168,63 +193,158 @@ counted (header byte 31, format 0x02); the fine energy condition is
 
 Built: front end, lookback ring, framer with loader, derotator, transform
 engine (radix-2, one butterfly every two clocks on two multipliers, block
-floating point, four 256x32 bank macros), output stage. Every test passes:
-the model's own checks and NumPy cross-check (`ff_model_self`,
-`ff_model_numpy`), unit benches of the engine (1,417 windows, 725,688
-bins exact; impulses at every position, tones on every bin),
-derotator, front end, ring and framer (cp_len 0, 128, 488, 496 and a
-back-off of 5), and top-level tests against the bit-true model:
-`ff_top_stream` (pulse to the first window's last bin in 5,703 clocks,
-budget 6,144), `ff_top_sustain` (one window every 4,662 clocks, target
-6,144 or better), `ff_top_stall` (stalled consumers cost whole windows:
-15 dropped and counted, none partial), `ff_top_sqnr` (SQNR at least
-61.70 dB at full scale and 52.75 dB 30 dB backed off; targets 58 and 50),
-`ff_top_corners`, `ff_top_frames`, and `ff_top_vs`: volley_sync drives the
-framer on 16 frames; equalized by the true channel, 28,000 QPSK decisions
-without an error (EVM -27.3 dB at worst). `flow/fft_framer/` holds its
-flow settings; no layout of this block was run.
+floating point, four 256x32 bank macros), output stage. A symbol-start
+pulse abandons every window of an earlier pulse that has not begun to
+unload (pending in the list, loading, full, transforming or done; a
+window already unloading completes whole), with its own sticky flag and
+saturating count (`abandon_o`, `abandon_cnt_o`, n windows a pulse). After
+the abandon reference 0 is decided two clocks after the pulse in every
+state, so both reference windows are kept for cp_len + b <= CP_LEN_MAX =
+495 (b the back-off), and a larger cp_len + b stops elaboration: cp_len 0
+to 487 at the default back-off of 8. A consumer that stalls on the window
+that was unloading can still cost reference 1, as a drop; the
+specification states when.
 
-### agc_loop
+* Tests against the bit-true model and a clock-level control model (every
+  output, flag and count compared in every clock at the top level): the
+  model's own checks and NumPy cross-check (`ff_model_self`,
+  `ff_model_numpy`), unit benches of the engine (with abandons in every
+  buffer phase), derotator, front end, ring and framer (cp_len 0, 128,
+  487, 495 without back-off, 5 with a back-off of 16), `ff_elab_cp_limit`
+  (Verilator and slang elaborate at cp_len + b = 495 and stop at 496);
+  top level: `ff_top_abandon` (and `_cp487`, `_cp495_bo0`: a pulse in 21
+  states of the block, each 4 times, among them every buffer phase, both
+  buffers busy and a stalled consumer; the new pulse's references always
+  come out, after at most the one window that was unloading; abandoned
+  windows counted exactly, 99 of 99), `ff_top_gaps` and
+  `ff_top_gaps_cps255` (sample gaps of 17 to 255 clocks, fixed and
+  random), `ff_top_timing` (boundary errors of every value from -8 to +8
+  samples: QPSK decisions error-free; beyond the back-off: 0 errors up to
+  +24 samples, 1 at +32, 24 at +48, of 1,533), `ff_top_wrap` (the payload
+  index through 65535 to 0, reached by a jump in time, below),
+  `ff_top_stream` (pulse to the first window's last bin in 5,703 clocks,
+  budget 6,144), `ff_top_sustain` (a window every 4,662 clocks inside a
+  backlog; 4,835 on average across lists that nothing abandons, target
+  6,144 or better), `ff_top_stall` (stalled consumers cost whole windows,
+  none partial), `ff_top_sqnr` (at least 61.70 dB at full scale and 52.75
+  dB 30 dB backed off; targets 58 and 50), `ff_top_corners`,
+  `ff_top_frames`, and `ff_top_vs` (volley_sync drives the framer on 16
+  frames: 28,000 QPSK decisions without an error, no window abandoned).
+* `make formal`: 7 unbounded k-induction proofs (`ff_engine`, `ff_out`,
+  `ff_derot`, `ff_framer` at cp_len 128, 487, 495 without back-off and 0):
+  one owner per bank port, one phase per buffer, the load and unload
+  handshakes, the output hold rule, no partial window, the abandon rule
+  and the window geometry, each also as an assertion in the RTL that runs
+  in every simulation; 14 planted faults each fail their proof.
+* Coverage and mutants are written (`tests/fft_framer/coverage/`, 63
+  cover-point lines; `tests/fft_framer/mutants/mutants.tsv`, 30 rows
+  drawn with shuf, 15 control) but not yet part of `make coverage` and
+  `make mutants` (known issues).
+* `flow/fft_framer/` holds its flow settings. No layout of this RTL has
+  finished (known issues).
 
-Built: front end, energy meter, level converter, loop controller. Every
-test passes: the model's converter within its 0.170 dB bound
-(`agc_model_self`), unit benches, the whole block clock for clock against
-the model (`agc_top_bittrue`), and the targets in a closed loop through a
-model of the analog stage and the ADC: steps of up to +-40 dB settled
-within the bound (`agc_loop_settle`: -40 dB in 20 changes and 22,790
-samples against 23 and 27,200), no change over 10^6 samples inside the
-band (`agc_loop_steady`), no limit cycle at any of 201 levels
-(`agc_loop_nocycle_a` to `_d`), no change under hold (`agc_loop_hold`),
-clipping, fades, enable, reset and early strobes; `agc_joint_volley`:
-volley_sync's det_o holds the gain through 40 frames, all detected within
-8 samples and 0.0005 spacings. One flow run (`make pnr-agc_loop`): 3,157
-instances, 41,321 um2 in a 310 um die, 57.9 % utilization, every net
-routed, no DRC violation, setup slack +4.61 ns at the slow corner
-(enable_i to at_min_o; worst flop to flop +5.29 ns, the multiplier) and
-hold slack +0.18 ns at the fast corner.
+### agc_loop (release 1.0 features)
 
-The whole test command from a clean clone through `.ci/run` (empty HOME):
-lint and elab passed for all three blocks, `test: 58 passed, 0 failed`
-with no known issue failing, coverage passed, `formal: 9 proved, 0
-failed; bounded checks passed: 1`, `mutants: 23 killed, 6 equivalent, 0
-survived, 1 waived, 0 errors of 30`; 34 min 43 s on 8 cores with a layout
-run beside it.
+Built: front end, energy meter, level converter, hold unit, loop
+controller. Release 1.0 sets the defaults for noise-like input
+(dead_band 36, hyst 32, attack_step 2, clip_step 10, clip_max 8, from the
+chi-square statistics of a 1,024-sample window: 5-sigma error 0.87 dB with
+the converter's 0.17 dB), adds a proportional acquisition step beyond
++-3 dB (the error times 56/1024, the reciprocal of 1 dB per code at a
+gain of 0.875, by shift and add; clamped to 40 codes; an upward step only
+after two low windows in a row, so that the quiet before a frame does not
+pull the gain up), a host gain load (`load_i`, `load_gain_i`, clamped,
+`load_clamp_o`), a hold timeout (`hold_max` accepted samples, 0 = none,
+`hold_tmo_o`) and an RSSI per window (`rssi_o`, 1/16 dB, signed,
+`rssi_valid_o`). `gain_o` now changes in frame cycle 8.
+
+* Tests against the bit-true, clock-true model and in a closed loop
+  through the model of the analog stage and the ADC, each closed-loop test
+  on noise and OFDM-like frames as well as on a tone: `agc_model_self`,
+  `agc_model_noise` (window-energy spread of noise 0.0312, 1/sqrt(N)),
+  unit benches (`agc_unit_front`, `_meter`, `_ctrl`, `_hold`, `_cfg`),
+  `agc_top_bittrue` and `_alt` (clock for clock, loads and timeouts);
+  `agc_loop_settle_noise`, `_ofdm`, `agc_loop_settle` (tone): steps of
+  +-3 to +-40 dB settled within the bound, longest 4,802 samples for a
+  40 dB fall on noise against 6,144 (6 windows); `agc_loop_steady_noise`,
+  `_ofdm`, `agc_loop_steady`: no change over 10^6 samples each;
+  `agc_loop_nocycle_a` to `_d` (noise, 201 levels) and
+  `agc_loop_nocycle_tone`: no limit cycle; `agc_loop_hold` and
+  `agc_joint_volley` (volley_sync's det_o on hold: 40 of 40 frames
+  detected, worst 6 samples, 0.0006 spacings); `agc_loop_hold_timeout`
+  (release exactly after 500 samples); `agc_loop_rssi`, `_rssi_tone`
+  (1,076 and 1,231 windows, worst margin 0.008 and 0.017 dB);
+  `agc_loop_load`, `_load_clamp` (207 loads, enabled, manual, under hold);
+  `agc_loop_impulses`; clip, fade, enable, reset and early strobes.
+* `make formal`: the controller (default and a second configuration),
+  blanking and the hold timeout at five `hold_max` values, by k-induction
+  (`doc/agc_loop/formal.rst`).
+* Coverage and mutants are written (`tests/agc_loop/coverage/`, 54 cover
+  points; `tests/agc_loop/mutants/mutants.tsv`, 30 rows drawn with shuf,
+  15 control) but not yet part of `make coverage` and `make mutants`
+  (known issues). Measured on 16 of the block's tests: every module at or
+  above 97.1 % of branches and 100 % of lines, all 54 cover points hit;
+  of the 30 mutants 27 killed, 1 proved equivalent by eqy, 1 waived (a
+  reset value, unproved), 2 not finished.
+* Layout: see `make pnr-agc_loop` below.
+
+### chan_est
+
+Built: input stage, load port with a radix-2 non-restoring divider (35
+clocks a loaded bin, 5 for a zero entry; a full table in 17,920 clocks),
+one RM_IHPSG13_1P_512x64_c2_bm_bist holding, per bin, the reciprocal
+entry and the copy of reference window 0, estimator datapath, quality
+unit with its log converter, output stage with sticky flags and
+saturating counts (payload without estimate, single reference,
+incomplete table, load during a frame, missing windows). It takes one
+value a clock in every window kind, so the framer never waits on it; the
+estimate's last bin leaves 8 clocks and the quality strobe 12 clocks after
+reference window 1's last bin.
+
+* Tests against the bit-true, clock-true model (every output compared in
+  every clock): `ce_model_self`, `ce_model_truth` (the double-precision
+  true channel against fft_framer's model), `ce_unit_div` (6,569
+  divisions: powers of two, extremes, every sign combination, random),
+  `ce_unit_log`, `ce_unit_ram` (word and half mapping through the macro's
+  array), `ce_unit_out`, `ce_unit_est`, `ce_top_frames`, `_errors`,
+  `_stall`, `_reset`, `_load`, `_rate` (122,880 values in 122,880
+  clocks), `_random`; `ce_joint_a`, `ce_joint_b` (volley_sync ->
+  fft_framer -> chan_est, 50 frames at 30 dB with taps and offsets up to
+  +-3.5 spacings: the first four payload symbols equalized by chan_est's
+  estimate error-free in 50 of 50 frames, 80,000 decisions);
+  `ce_acc_nmse` (Ĥ within -32.0 dB NMSE in every frame at 30 dB, worst
+  -33.37 dB); `ce_acc_snr` (SNR estimate within +-1 dB from 10 to 40 dB in
+  all 28 frames, worst +0.52 dB).
+* Synthesis with timing (the flow's synthesis and floorplan, slow corner,
+  ideal clock, no layout): worst setup slack +3.57 ns
+  (`u_qual.u_m4.p_o` to `u_qual.sn_q`, the noise-sum accumulate), then
+  +3.66 ns (`u_est.item3_q` to `u_est.co_re4_q`, alignment and C_O),
+  +4.90 ns in the divider, +5.38 ns from the macro's output; fast corner
+  +7.35 ns; hold before repair -0.50 ns at the macro's inputs. 41,307
+  cells, about 503,700 um2 of standard cells and the 150,102 um2 macro.
+
+The whole test command from a clean clone through `.ci/run` (empty HOME),
+on 8 cores beside a layout run: lint and elab passed for all four blocks,
+`test: 99 passed, 0 failed` with no known issue failing, `coverage
+volley_sync: 10 modules passed, 0 failed; cover points: 38 hit, 0
+missed`, `formal: 30 proved, 0 failed` (volley_sync 15, agc_loop 8,
+fft_framer 7), `mutants volley_sync: 23 killed, 6 equivalent, 0
+survived, 1 waived, 0 errors of 30`. Times (wall / CPU, seconds): lint
+7 / 7, test 1,296 / 6,786, elab 3 / 2, coverage 2 / 1 (it merges the
+test runs' data), formal 93 / 387, mutants 285 / 1,172; in all 1,686 s
+(28 min) of wall and 8,355 s of CPU.
 
 ## Known issues
 
 `tests/known_issues.txt` lists no failing test today. Weaknesses, limits
 and checks not run:
 
-* The engine invariant (P and R equal the direct sums however long the
-  block runs) is proved only as a bounded check: 40 clocks on a reduced
+* The engine invariant is proved unbounded only on the reduced
   configuration (short_len 2, fine lag 3, window 4, depth 8) with 2-bit
-  samples, reaching the arm pulse and the first frames but not a filled
-  window. Two unbounded attempts did not decide: abc pdr ran 7 minutes
-  without converging; k-induction over 20 clocks with strengthening
-  invariants passed its base case but the step was undecided after 15
-  minutes (`make formal-engine_induction`, outside `make formal`). The
-  simulation counterparts are `unit_engine` and the checker bound into
-  every top-level test.
+  samples: the four invariant groups with 12-bit samples did not finish
+  in 27 minutes, and all invariants as one task did not finish in 15.
+  The 12-bit products are checked in simulation (`unit_engine` and the
+  checker bound into every top-level test, against direct sums).
 * A ringing with a decay constant above about 48 samples is a repetition
   by the coarse metric and raises det_o until the fine stage rejects it;
   a frame that arrives during that reaction is missed (all 8 misses of
@@ -239,7 +359,12 @@ and checks not run:
   `default` arms, not excluded. The cover points "frame during FROZEN"
   and "transient without det_o" are judged from signal levels.
 * `make gl` checks a missing reset only where it reaches a pin; top_e2e
-  on the netlist is two-state and untimed, and checks the pins only.
+  on the netlist is two-state and untimed, and checks the pins only. The
+  companions' reset check (`tests/gl/tb_gl_reset_pins.sv`) requires every
+  output known through reset and after it, not each output's reset value,
+  and does not look at the macro pins. The pnr summary reports fanout
+  violations (the clock tree's leaf buffers exceed the platform's limit
+  of 8) without failing on them.
 * Layout: KLayout DRC and LVS were not run (the router's own check is
   clean). The die was shrunk once, to 1.0 x 1.0 mm, which closes; a
   0.96 x 0.96 mm floorplan was started and had not finished routing when
@@ -255,28 +380,86 @@ and checks not run:
 * The scheduler clears a pending restart on any accepted sample;
   clearing it only on running frames would pass every bench (the
   detector never restarts into a frame that does not run).
-* CI runs `make lint test elab coverage formal mutants`; on this machine
-  that took 34 min 43 s, above the half hour aimed at (a layout run shared
-  the machine).
-* fft_framer: both reference windows are guaranteed for cp_len + back-off
-  up to 172 samples only when a pulse finds both window buffers full (up
-  to 488 at the default back-off when the framer is idle); above, the
-  oldest reference window may be dropped (flagged and counted), and for
-  cp_len 489 to 511, which volley_sync allows, it always is. The joint
-  test has no frame estimated 7 or 8 samples late (worst +6); the
-  payload index wrap at 2^16 symbols and sample rates below one per 16
-  clocks are not tested at the top level; no layout was run.
-* agc_loop: the defaults are stated for a tone-like input; for noise-like
-  input the window energy fluctuates by about 0.62 dB at 1,024 samples,
-  and the no-overshoot and no-move rules then need dead_band >= 32 (or
-  decay_step 1) and hyst >= 20. With volley_sync's det_o on hold_i the
-  gain stays frozen from a detection until the host re-arms volley_sync.
-  The gain code can only be set by reset (gain_init).
-* Repeated code: the three SRAM behavioral models in `rtl/sim/` differ
-  only in their widths; the companions' front ends, ring wrappers, PRNG
-  and power grid repeat volley_sync's so that each block stands alone;
-  and the AGC and FFT benches repeat driver and scoreboard code between
-  their unit, top and joint benches. None of it is factored yet.
+* CI's budget: `.ci/run` must finish within 30 minutes on 8 cores and
+  within an hour on 2. One simulation build per bench now serves `make
+  test` and `make coverage`, the unmutated runs of `make mutants` reuse
+  `make test`'s results, ccache shares the compiled C++ between benches
+  and mutant copies, and benches whose build costs far more than their
+  runs compile at -O1: on the tree before chan_est and agc_loop's release
+  tests this cut the whole command from about 8,800 s of CPU to 6,040 s,
+  with the same results. This tree's command took 8,355 s of CPU
+  (`.ci/run`, above; the machine was shared with a layout, which
+  inflates CPU figures), most of the rise from agc_loop's release tests
+  (the 10^6-sample steady runs and the limit-cycle sweeps on noise and
+  tone) and chan_est's benches. On 2 cores that needs at least 70
+  minutes: the hour on 2 cores is not met; the half hour on 8 cores is
+  (28 minutes). No run pinned to 2 cores was made. Registering
+  fft_framer's and agc_loop's coverage and mutants will add an estimated
+  3,000 to 4,000 s more.
+* fft_framer's release checks are incomplete: coverage (cover modules and
+  63 cover-point lines written) has no completed measured run, and of its
+  30 mutants 21 were killed, 2 are waived reset values whose eqy proofs
+  did not decide in 20 minutes, and 7 (against `ff_unit_fft`) were not
+  run; neither is registered in `make coverage` or `make mutants` yet. Its
+  proofs state the payload window geometry step by step (one symbol period
+  per advance), not in closed form, and the first window's phase only at
+  cp_len 128 and 0; that one pulse abandons at most two windows is an RTL
+  assertion, not a proof. `ff_top_wrap` reaches the payload index wrap by
+  forcing the framer's index register for one clock (a real-time run to
+  65,536 symbols is about 45 minutes of simulation); `busy_o` is not
+  compared clock by clock. The boundary-error figures beyond the back-off
+  in the specification's geometry section are estimates; `ff_top_timing`
+  measures decision errors, not EVM, against them.
+* fft_framer layout: `make pnr-fft_framer` has not completed. A run of the
+  RTL before the abandon rule on a 1.2 x 1.2 mm die reached detailed
+  routing (setup +3.31 ns after clock-tree synthesis, +2.48 ns after
+  global routing, hold +0.20 ns) but still had 13,356 router violations in
+  its second iteration after three hours on the shared machine and was
+  stopped; the release RTL's layout and the smaller-die attempt were
+  started and stopped for lack of time. `make gl-fft_framer` has not run.
+* agc_loop's release checks are incomplete: coverage was measured on 16 of
+  its tests only (line exclusions of elaboration-time code in agc_ctrl
+  are by line number), 2 mutants (M15, M16) did not finish and M23 is
+  waived without a proof; neither check is registered in CI yet. The settling bound for a
+  40 dB fall (6,080 samples by the specification's search, 4,802
+  measured) leaves 64 samples to the 6-window target, and the
+  proportional landing rule 0.085 dB; both rest on a 5-sigma window
+  error. Ringing and bursts of the mains move the gain like a short level
+  step (only impulses are shown harmless, `agc_loop_impulses`). The RSSI
+  target is checked against each window's true input power (the mean
+  power of its ADC samples less the stage's true gain); against the level
+  set at the input, the error is printed only: up to 1.2 dB on noise and
+  2.8 dB on a tone at ADC levels of 2 to 10 dB, where the ADC's rounding
+  of a few-LSB signal dominates. The settle tests use 5 seeds per step.
+* chan_est: the standard-cell area (about 503,700 um2, eight registered
+  multipliers for one value a clock) is large; two clocks a reference bin
+  would save about 70,000 um2. Its SNR estimate subtracts 2^-15 of the
+  signal sum from the noise sum for the framer's rotator errors, which
+  differ between the two copies (a measured floor about 48 dB below the
+  signal); on input without those errors it over-corrects above about
+  45 dB, where `q_snr_o` reads its maximum. A host that loads only the
+  active bins never sees `tbl_complete_o`, so every estimate is flagged
+  incomplete. The missing-window count does not count windows lost after
+  a frame's last payload or whole frames lost. `ce_unit_est` does not
+  exercise the SNR correction (its two copies are independent), the log
+  converter's bench has no reset in operation, the divider's busy output
+  is checked only in the clock after start, and everything runs at the
+  default configuration. The divider's 34-bit remainder is one bit wider
+  than needed and one branch of its remainder test cannot matter (an
+  independent review's fault probes found both equivalent). No layout,
+  coverage, proofs or mutants yet (they join at the block's release); the
+  macro's enable pins come through one gate each, not straight from flops.
+* bpsk_demap and pre_gen, the last two companions of the receive chain,
+  are not built.
+* Repeated code (`duplicates`): the four SRAM behavioral models in
+  `rtl/sim/` differ only in their widths; the companions' front ends,
+  ring and RAM wrappers, output stages (ff_out, ce_out), PRNGs
+  (`ffm_prng.c`, `cem_prng.c`, `vsm_prng.c`) and power grids
+  (`flow/*/pdn.tcl`) repeat volley_sync's or each other's so that each
+  block stands alone; the AGC, FFT and channel-estimator benches repeat
+  driver, scoreboard and joint-bench code between their unit, top and
+  joint benches, and the engine's proof harness repeats its window-sum
+  blocks per sum. None of it is factored yet.
 * Tool limits met here: Verilator samples `disable iff` only at clock
   edges, so a reset pulse between two edges can trip an assertion that
   started before it; `--x-initial unique` gives every element of an
