@@ -286,7 +286,17 @@ pull the gain up), a host gain load (`load_i`, `load_gain_i`, clamped,
   above 97.1 % of branches and 100 % of lines, all 54 cover points hit;
   of the 30 mutants 27 killed, 1 proved equivalent by eqy, 1 waived (a
   reset value, unproved), 2 not finished.
-* Layout: see `make pnr-agc_loop` below.
+* `make pnr-agc_loop` on this RTL (its summary): die 310 x 310 um, 3,880
+  instances, 50,896 um2 of cells, utilization 71.3 %; every net routed
+  (3,911), no router DRC or antenna violation, every port with its
+  delay, no timing exception; worst setup slack +4.38 ns at the slow
+  corner and +6.89 ns at the fast, worst hold slack +0.74 ns and +0.15 ns
+  (minimum period 8.12 ns). The first run of this RTL was stopped by the
+  summary: the host's gain load ports had no input delay in the SDC
+  (fixed). No smaller die was tried: at 71 % the 310 um die was kept.
+* `make gl-agc_loop` on that routed netlist (3,880 cells): reset from X
+  in Icarus passed (every output known), and `agc_top_bittrue` on the
+  netlist flattened with the cells' Liberty functions passed; 136 s.
 
 ### chan_est
 
