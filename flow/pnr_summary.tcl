@@ -134,6 +134,49 @@ if { [catch {
     line "timing setup check" "[regexp -all -line {^Warning} $setup_check] warnings"
     fail "timing setup check: [lindex [split $setup_check \n] 0] (pnr_check_setup.txt)"
   }
+  # Hold at the ports: every data port has a minimum and a maximum delay of its own
+  # in the final SDC, the minimum below the maximum. write_sdc writes a delay whose
+  # minimum equals its maximum once, without -min or -max: such a port's hold check
+  # is made against its setup budget and cannot fail, so it fails here.
+  set clock_ports {}
+  foreach clk $clocks {
+    foreach source [get_property $clk sources] { lappend clock_ports [get_full_name $source] }
+  }
+  array set delay {}
+  foreach sdc_line [split $sdc \n] {
+    if { ![regexp {^set_(input|output)_delay\s} $sdc_line] } { continue }
+    if { ![regexp {^set_(input|output)_delay\s+([-+0-9.eE]+)\s.*\[get_ports \{([^\}]+)\}\]\s*$} \
+           $sdc_line -> dir value port] } {
+      error "cannot read the port delay line: $sdc_line"
+    }
+    set kind [expr { [regexp {\s-min\s} $sdc_line] ? "min" : ([regexp {\s-max\s} $sdc_line] ? "max" : "both") }]
+    lappend delay($dir,$kind,$port) $value
+  }
+  set ports_checked 0
+  set port_faults {}
+  foreach bterm [$block getBTerms] {
+    if { [$bterm getSigType] in {POWER GROUND} } { continue }
+    set port [$bterm getName]
+    if { $port in $clock_ports } { continue }
+    set dir [expr { [$bterm getIoType] eq "OUTPUT" ? "output" : "input" }]
+    incr ports_checked
+    if { [info exists delay($dir,both,$port)] } {
+      lappend port_faults "$port: one delay for minimum and maximum"
+    } elseif { ![info exists delay($dir,min,$port)] || ![info exists delay($dir,max,$port)] } {
+      lappend port_faults "$port: no $dir delay [expr { [info exists delay($dir,min,$port)] ? "-max" : "-min" }]"
+    } elseif { [llength $delay($dir,min,$port)] != 1 || [llength $delay($dir,max,$port)] != 1 } {
+      lappend port_faults "$port: more than one $dir delay of a kind"
+    } elseif { $delay($dir,min,$port) >= $delay($dir,max,$port) } {
+      lappend port_faults "$port: minimum delay not below the maximum"
+    }
+  }
+  if { $ports_checked == 0 } { error "no data ports in 6_final.odb" }
+  if { [llength $port_faults] == 0 } {
+    line "port delays" "$ports_checked data ports, each with a minimum and a maximum"
+  } else {
+    line "port delays" "[llength $port_faults] of $ports_checked data ports without their own minimum"
+    fail "port delays: [lindex $port_faults 0] ([llength $port_faults] ports)"
+  }
   set exceptions [regexp -all -line \
     {^\s*(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing)} $sdc]
   line "timing exceptions in the SDC" $exceptions
