@@ -118,9 +118,10 @@ Outputs
 * ``cfo_o``, ``cfo_valid_o``: set in cycle 70 of E, held until arm.
 * ``frozen_o``: rises in cycle 5 of F, held until arm.
 * ``sym_start_o``: one pulse in cycle 1 of the sample with index
-  B + SYM_PERIOD (SYM_PERIOD = fine_lag + cp_len = 640), the start of
-  the first payload symbol after its cyclic prefix, whatever the state
-  (it usually falls in POST or FROZEN). Once per capture.
+  B + SYM_PERIOD (SYM_PERIOD = fine_lag + cp_len = 640), the first
+  sample of the second payload symbol (its cyclic prefix): payload
+  symbol 1 spans B .. B+639. Sent whatever the state (it usually falls
+  in POST or FROZEN). Once per capture.
 * ``clip_o``: sticky, set in cycle 0 of an accepted full-scale sample;
   cleared by arm. Early (discarded) strobes never set it.
 * ``overrun_o``: sticky, set in the clock after an early strobe;

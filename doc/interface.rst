@@ -24,14 +24,17 @@ thresh_i          8      in   quasi-static  --     threshold fraction thresh_i/2
                                                    with the arm edge
 ro_next_i         1      in   async         --     readout handshake from the host
 det_o             1      out  sync          0      frame detected (level, cleared on arm)
-sym_start_o       1      out  sync          0      one-clock pulse at the estimated start of
-                                                   the first payload symbol after the boundary
+sym_start_o       1      out  sync          0      one-clock pulse at the first sample of the
+                                                   second payload symbol (its cyclic prefix),
+                                                   B + fine_lag + cp_len (B the boundary)
 cfo_o             20     out  sync          0      combined offset, signed, 2^-25 cycles per
                                                    sample per LSB
 cfo_valid_o       1      out  sync          0      cfo_o holds the estimate of this capture
 frozen_o          1      out  sync          0      ring frozen, readout running or done
-clip_o            1      out  sync          0      a full-scale sample was accepted since arm
-overrun_o         1      out  sync          0      an early strobe was discarded since arm
+clip_o            1      out  sync          0      a full-scale sample was accepted since the
+                                                   last arm or reset
+overrun_o         1      out  sync          0      an early strobe was discarded since the last
+                                                   arm or reset
 ro_data_o         8      out  sync          0      readout byte
 ro_valid_o        1      out  sync          0      readout byte valid (four-phase handshake)
 ro_last_o         1      out  sync          0      the byte on ro_data_o is the last one
@@ -48,11 +51,19 @@ Integration requirements
   by ``clk``.
 * ``arm_i`` and ``ro_next_i`` may change at any time. Each passes its
   own two-flop synchronizer; a level must be held for at least three
-  clocks to be seen.
-* ``thresh_i`` is sampled in the clock of the arm pulse, three to four
-  clocks after ``arm_i`` rises (two synchronizer flops and the
+  clocks to be seen. An ``arm_i`` already high at the release of
+  ``rst_n`` counts as a rising edge (the synchronizer resets to 0).
+* ``thresh_i`` is sampled in the clock of the arm pulse: three clocks
+  after the clock in which ``arm_i`` rises, when the first synchronizer
+  flop samples it cleanly; four if the rise meets that flop's sampling
+  edge and the flop resolves to 0 (two synchronizer flops and the
   registered edge detector). The host holds it stable from one clock
   before ``arm_i`` rises until six clocks after.
+* Blocks wired to one another are reset together, by the same
+  ``rst_n``. Each block clears its output flops as soon as ``rst_n``
+  falls, and its neighbour samples them with no synchronizer (for
+  example ``det_o`` into agc_loop's ``hold_i``): a block reset alone
+  can lose, repeat or mix one value in its neighbour.
 
 Timing reference
 ----------------

@@ -68,18 +68,18 @@ a noise floor of complex power ``sigma^2`` (rms ``sigma / sqrt(2)`` per
 component); a level is the peak power over ``sigma^2``, in dB, drawn
 uniformly in its range:
 
-=========  ===================================================  ==========
-class      waveform (k = 0 .. len-1 from the transient's start)  level
-=========  ===================================================  ==========
-impulse    ``A e^(j phi)``, one random phase for the whole       20 .. 50 dB
+=========  ======================================================  ==========
+class      waveform (k = 0 .. len-1 from the transient's start)    level
+=========  ======================================================  ==========
+impulse    ``A e^(j phi)``, one random phase for the whole         20 .. 50 dB
            spike; len uniform in 1 .. 8
-ringing    ``A e^(-k / tau) e^(j (2 pi f k + phi))``; tau        10 .. 40 dB
+ringing    ``A e^(-k / tau) e^(j (2 pi f k + phi))``; tau          10 .. 40 dB
            log-uniform in 4 .. 256 samples, f uniform in
            -0.4 .. 0.4 cycles per sample; len = ceil(tau *
            ln(A / sigma)), where the envelope meets the noise
-burst      complex Gaussian noise of power ``A^2``; len          10 .. 40 dB
+burst      complex Gaussian noise of power ``A^2``; len            10 .. 40 dB
            log-uniform in 16 .. 1000
-=========  ===================================================  ==========
+=========  ======================================================  ==========
 
 A is ``sigma * 10^(level / 20)``. A transient is added to the noise
 before the 12-bit rounding and clipping, like the frame. Transients

@@ -96,7 +96,10 @@ top_arm              the arm pulse in every state with frames in flight, in ever
                      arm-pulse clock itself
 top_stream           10^6 samples at 16 clocks per sample: zero drops
 top_targets          200 frames at 30 dB: timing within 8 samples for 95 %, offset
-                     within 0.02 spacings; misses printed
+                     within 0.02 spacings; misses printed. Measured at thresh_i =
+                     128, 300 LSB rms per component, the model's channel with 2
+                     or 3 taps, offsets drawn uniformly in +-3.5 spacings,
+                     lead-in 300 to 1,500 samples, strobes every 16 clocks
 top_transients       2,000 and more seeded transients with no preamble at
                      thresh_i 128, against the model: det_o rises, fine and edge
                      rejections and search time-outs per class, printed; targets

@@ -162,6 +162,11 @@ Integration requirements
 
 * ``rst_n`` is asserted asynchronously and released synchronously to
   ``clk``. Every control flop has an asynchronous active-low reset.
+* Blocks wired to one another are reset together, by the same
+  ``rst_n``: a reset clears the interface flops at once, and a block
+  reset alone would send that edge, at any moment and with no
+  synchronizer, into its neighbour's clocked logic (volley_sync's
+  ``det_o`` into ``hold_i``).
 * ``smp_valid_i``, ``smp_i_i``, ``smp_q_i`` are the very wires that feed
   volley_sync, so both front ends accept the same strobes.
 * ``enable_i``, ``hold_i``, ``load_i`` and ``load_gain_i`` are driven

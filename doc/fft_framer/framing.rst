@@ -153,10 +153,10 @@ s0, cfo, settings latched; framer in       t + 1
 WAIT; first window's start index and
 phase formed; abandon clock (loader
 stopped, derotator flushed, buffers not
-unloading emptied); restart and abandon
-events to the output stage
-``restart_o``, ``abandon_o`` and their     t + 2
-counts at the ports
+unloading emptied); restart, abandon and
+nocfo events to the output stage
+``restart_o``, ``abandon_o``, their        t + 2
+counts and ``nocfo_o`` at the ports
 loader idle, derotator empty,              t + 2
 ``ld_ready`` high
 start or drop decision of the first        t + 2 (always: a buffer is free)

@@ -90,6 +90,12 @@ Integration requirements
 ------------------------
 
 * ``rst_n`` asserted asynchronously, released synchronously to ``clk``.
+* Blocks wired to one another are reset together, by the same
+  ``rst_n``: a reset clears the interface flops at once, and a block
+  reset alone would send that edge, at any moment and with no
+  synchronizer, into its neighbour's clocked logic (volley_sync's
+  ``sym_start_o`` into the pulse, chan_est's ``in_ready_o`` into
+  ``out_ready_i``).
 * ``smp_valid_i``, ``smp_i_i``, ``smp_q_i`` are the very wires that feed
   volley_sync, so the two front ends accept the same strobes in the
   same clocks.
@@ -116,11 +122,12 @@ is unrelated to volley_sync's index.
 
 **The pulse refers to a sample.** A pulse on ``sym_start_i`` in clock t
 refers to the last sample that the framer's front end presented in
-clock t-1 or earlier, and that sample is called s0. volley_sync pulses
-in frame cycle 1 of the first sample of a payload symbol's cyclic
-prefix (B + 512 + cp_len), so s0 is that sample. Any clock from cycle
-1 to cycle 16 of sample n (at 16 clocks per sample, cycle 16 is cycle
-0 of n+1) refers to n; a pulse in cycle 0 of n+1 still refers to n.
+clock t-1 or earlier, and that sample is called s0 (before the first
+sample after reset, s0 = 0). volley_sync pulses in frame cycle 1 of
+the first sample of a payload symbol's cyclic prefix
+(B + 512 + cp_len), so s0 is that sample. Any clock from cycle 1 to
+cycle 16 of sample n (at 16 clocks per sample, cycle 16 is cycle 0 of
+n+1) refers to n; a pulse in cycle 0 of n+1 still refers to n.
 
 ======================================  ===========================
 event                                   clock

@@ -19,7 +19,7 @@ transform                                   4,662   9 stages x 518
 unload of 512 bins                          514     one bin a clock, read latency
 output skid buffer                          1       registered ports
 total, pulse to bin 511 of the first        5,737   budget: 6,144
-window
+window at the ports (its handshake)
 ==========================================  ======  =================================
 
 Sustained
@@ -31,12 +31,16 @@ at most 4 clocks of hand-over, while the load of the next window
 buffer. Hence **a window every 4,666 clocks sustained** (target: 6,144
 or better).
 
-Backlog at the pulse (two references and payload 1, all in the ring):
-reference 0 is delivered by pulse + 5,736, reference 1 by + 10,402,
-payload 1 by + 15,068. Payload 2 becomes ready 8,192 + 16 (cp_len - b)
-clocks after the pulse (b = min(cp_backoff, cp_len), section
-*Windows*) and starts when a buffer is free (after reference 0's
-unload, about + 5,740 for the load of reference 1 ... payload 1 ...):
+Backlog at the pulse (two references and payload 1, all in the ring),
+each figure the clock of bin 511's handshake at the ports:
+reference 0 by pulse + 5,737 (*One window*), reference 1 by
+pulse + 10,399, payload 1 by pulse + 15,061. Each window leaves 4,662
+clocks after the one before: its load is done long before, so its
+transform starts in the clock after the previous one's last. Payload 2
+becomes ready 8,192 + 16 (cp_len - b) clocks after the pulse
+(b = min(cp_backoff, cp_len), section *Windows*) and starts when a
+buffer is free (payload 1's load follows reference 0's unload, about
+pulse + 5,740; payload 2's follows reference 1's, about pulse + 10,400):
 at cp_len = 0, symbols arrive every 8,192 clocks, windows leave every
 4,666, so the backlog is gone after a few symbols and the framer then
 waits for each symbol's last sample.

@@ -58,8 +58,8 @@ ff_model_self         model alone: its FFT against double precision on the SQNR 
                       rotator error bound, phase closed form against the incremental
                       form; the clock-level model against the latencies of *Framing*
                       and *Performance*: a pulse into the idle block (``win_o`` at
-                      t + 3, first read at t + 5, the backlog out by 5,737, 10,402 and
-                      15,068 clocks), into a load beside a transform (two windows
+                      t + 3, first read at t + 5, the backlog out by 5,737, 10,399 and
+                      15,061 clocks), into a load beside a transform (two windows
                       abandoned, reference 1 sent by t + 566), into an unload (it
                       completes, then the new reference 0)
 ff_model_numpy        the model against NumPy: its double-precision DFT against

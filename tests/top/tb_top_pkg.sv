@@ -28,8 +28,10 @@ package tb_top_pkg;
   localparam int unsigned CYC_DET = 36;
   localparam int unsigned CYC_CFO = 70;
 
-  // The arm pulse comes three to four clocks after arm_i rises (specification,
-  // "Interface": two synchronizer flops and the registered edge detector). With
+  // The arm pulse comes three clocks after the clock in which arm_i rises when the
+  // first synchronizer flop samples it cleanly (specification, "Interface": two
+  // synchronizer flops and the registered edge detector); the bench's rises never
+  // meet a sampling edge. With
   // the rise inside the clock after edge R, the pulse is the clock after edge
   // R + 3 and the outputs are cleared at its end: they keep their old value
   // through edge R + ARM_OLD_LAST and are cleared from edge R + ARM_NEW_FROM on.

@@ -466,11 +466,11 @@ static void test_ctl(void)
         ctl_tick(0, 2, 1);
     check(ctl_wins == 3 && ctl_win_clock[0] == t + 3, "clock model: win_o of the first window at t + 3");
     check(ctl_first_read == t + 5, "clock model: first ring read at t + 5");
-    check(ctl_last_bins == 3 && ctl_last_bin[0] - t <= 5737 && ctl_last_bin[1] - t <= 10402 &&
-              ctl_last_bin[2] - t <= 15068,
-          "clock model: backlog out by pulse + 5,737, + 10,402, + 15,068");
+    check(ctl_last_bins == 3 && ctl_last_bin[0] - t <= 5737 && ctl_last_bin[1] - t <= 10399 &&
+              ctl_last_bin[2] - t <= 15061,
+          "clock model: backlog out by pulse + 5,737, + 10,399, + 15,061");
     printf("clock model: idle pulse: win_o at t + %lld, first read t + %lld, bin 511 of the "
-           "backlog at t + %lld, %lld, %lld (spec: 5,737, 10,402, 15,068)\n",
+           "backlog at t + %lld, %lld, %lld (spec: 5,737, 10,399, 15,061)\n",
            ctl_win_clock[0] - t, ctl_first_read - t, ctl_last_bin[0] - t, ctl_last_bin[1] - t,
            ctl_last_bin[2] - t);
     /* a pulse finding a load and a transform: both abandoned, references on time */
