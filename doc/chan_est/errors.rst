@@ -7,8 +7,8 @@ Opening a window
 The sequencer looks at windows, not at values. A window *opens* in the
 clock (adv high, no replay running) in which its first value, bin 0,
 is in S0 and no window is open; it closes when its value with
-``last`` is taken. A value with bin != 0 while no window is open (the
-rest of a window cut by a reset) is taken and dropped (op NONE).
+``last`` is taken. A value with bin != 0 while no window is open (a
+stream that arrives cut) is taken and dropped (op NONE).
 
 Each opening reads the window's kind and index, ``ref_windows_i``
 (3 acts as 2, call it nref) and the frame state F, and decides the
@@ -53,6 +53,11 @@ The estimate window of an opening, its meta:
   bit 2 = the table was incomplete in the opening clock, others 0;
 * exponent: E_H = Ec + 1 - fmin, with Ec = max(E0, E1) for EST2, E1
   for EST1, E0 for EST1R, and fmin the table's at the opening.
+
+A clear taken in the opening clock itself masks every bin of that
+estimate; its exponent is then free (still formed from the fmin before
+the clear, it scales only zeros), and its incomplete bit follows
+``tbl_complete_o`` in that clock, before the clear.
 
 A replay: in the opening clock of the payload window (F_REF0), the
 sequencer issues replay bin 0 into S1 instead of taking the payload
@@ -145,6 +150,9 @@ bin never loaded since the clear         masked like a zero value, the estimate 
 load of a bin loaded before              the entry replaced; count unchanged
 clear during a frame                     the sweep's writes wait for the pass, like any
                                          write; bins not yet swept read as unloaded
+                                         in estimates that open after the clear (or
+                                         in its clock); an estimate already open
+                                         keeps its table
 consumer stalls                          the whole pipeline holds (adv low), then the
                                          input stage fills and ``in_ready_o`` falls;
                                          nothing is lost or reordered; the loader's

@@ -141,6 +141,12 @@ Integration requirements
 * ``rst_n`` asserted asynchronously, released synchronously to ``clk``.
   After reset the block sweeps its table (512 clocks, ``ld_busy_o``
   high, ``ld_ready_o`` low); the stream works during the sweep.
+* Blocks wired to one another are reset together, by the same
+  ``rst_n``: a reset clears the interface flops at once, and a block
+  reset alone would send that edge, at any moment and with no
+  synchronizer, into its neighbour's clocked logic (``in_ready_o``
+  into the framer's output stage, the framer's ``out_valid_o`` into
+  the input stage).
 * ``in_*`` come straight from the framer's output flops on the same
   clock (``out_valid_o`` to ``in_valid_i``, ``in_ready_o`` to
   ``out_ready_i``, and the data fields).

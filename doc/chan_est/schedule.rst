@@ -62,6 +62,27 @@ sweep writes granted so far); such a bin reads as unloaded, whatever
 the RAM holds. Since every granted write has executed before the
 item's read, the bit only matters for words the sweep has not reached.
 
+The sweep state an estimate reads is the one standing after its
+opening clock, held until its last bin is issued, so that the whole
+estimate sees one table (section *Errors*, "Load during a frame"):
+
+==========================  ==============================================
+clear taken in clock        the estimate's bins
+==========================  ==============================================
+before the opening clock    unswept from the pointer reached at the
+                            opening (the pass then holds the sweep's
+                            writes, so the pointer stands still)
+the opening clock           every bin unswept, bin 0 included (the
+                            sweep state after that clock: pointer 0)
+after the opening clock     untouched: the held state still applies; the
+                            sweep runs after the pass and the next
+                            estimate sees the cleared table
+==========================  ==============================================
+
+The sequencer holds the state in two registers written in the opening
+clock from the loader's sweep flag and pointer, or (sweeping, 0) if
+the loader takes a clear in that clock.
+
 What an item does in each stage, by operation:
 
 ======  =========================  ===========  ==========================  ================

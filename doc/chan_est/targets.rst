@@ -47,7 +47,17 @@ for a reference of constant magnitude (the model's QPSK element C),
 where SNR_bin is the mean signal power per active bin over the noise
 power per bin. The model's generator states its SNR over the whole
 band of 512 bins while element C occupies 400 of them (+-1 .. +-200),
-so SNR_bin = SNR + 10 log10(512/400) = SNR + 1.07 dB. At 30 dB:
+and its taps h_d have unit power over the whole band, so
+
+.. code-block:: text
+
+   SNR_bin = SNR + 10 log10(512/400) + 10 log10(mean of |G_k|^2 over the 400 active bins)
+
+   G_k = sum_d h_d exp(-j 2 pi k d / 512)      the taps' response, mean 1 over 512 bins
+
+For a flat channel the last term is 0 and SNR_bin = SNR + 1.07 dB;
+with the model's taps it moves from frame to frame, within about
+-1.9 to +0.9 dB for the generator's tap rule. At 30 dB, flat channel:
 
 .. code-block:: text
 
@@ -72,9 +82,13 @@ its mean. The 2.1 dB of margin cover:
 Accuracy of the SNR estimate
 ----------------------------
 
-Truth: SNR_bin as defined above. Target: **q_snr_o / 16 within +-1 dB
-of the truth in every frame, from 10 to 40 dB** (the generator's SNR,
-so SNR_bin from 11.07 to 41.07 dB).
+Truth: the frame's own SNR_bin as defined above, the mean power of
+its noise-free active bins over the generator's noise power per bin;
+the accuracy bench takes it from the truth model, which computes it
+from the generator's SNR and taps. Target: **q_snr_o / 16 within
++-1 dB of the truth in every frame, from 10 to 40 dB** (the
+generator's SNR, so SNR_bin from 11.07 to 41.07 dB for a flat
+channel).
 
 The estimate is 2 SX / SN_c (section *Bit-true arithmetic*), with
 these error terms:

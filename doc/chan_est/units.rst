@@ -71,7 +71,7 @@ ce_ent_t          (table half)        f (4), qq (14), qi (14): section *Bit-true
                                       arithmetic*
 ce_sq_req_t       ce_load, ce_qual    valid, a, b (16 bits signed each)
 ce_sq_rsp_t       ce_qual, ce_load    valid, a2, b2 (32 bits each)
-ce_tbl_t          ce_load, ce_seq     complete, count, fmin, sweeping, sweep_ptr
+ce_tbl_t          ce_load, ce_seq     complete, count, fmin, sweeping, sweep_ptr, clear_take (a clear taken in this clock)
 ce_lg_req_t       ce_qual, ce_log     valid, x (42 bits)
 ce_lg_rsp_t       ce_log, ce_qual     valid, zero, lg (12 bits)
 ce_out_t          ce_est, ce_out      valid, x, bin, last, meta, mask

@@ -142,6 +142,16 @@ ce_top_rate         240 windows back to back at one value a clock, the framer's 
                     pace of one window per 4,662 clocks, a replay; latencies
 ce_top_random       three seeds of random tables, settings, frames, gaps, stalls    0.8 s
                     and resets
+ce_top_clear        two seeds, nine estimates each: a clear 1 and 200 clocks after  1.2 s
+                    a two-copy estimate's opening (the second with gaps in the
+                    stream), during a one-copy estimate and a replay, after
+                    reference 1's last bin while a consumer stall holds bins 510
+                    and 511; controls in the opening clock (every bin masked) and
+                    before it; the next estimate from the cleared table; a frame
+                    after a reset that cut an estimate with a clear. Each estimate
+                    window and quality strobe also against one computed from the
+                    table standing after the opening clock: 400 unmasked bins and
+                    q_bins_o 400 where the clear came later, none otherwise
 ce_joint_a          volley_sync -> fft_framer -> chan_est, 26 frames (25 scored,    26 s
                     one cut by a reset in element C), 30 dB, offsets over ±3.5
                     spacings (±3.49 at the edges), 1 to 4 taps, consumer ready
@@ -210,8 +220,11 @@ payloads missing inside a frame                 payload indices 1, 4, 5
 a new frame without references                  the payload index steps back
 payload index across 65,535 to 0                indices 65,534, 65,535, 0
 value loads and a clear during a frame          transfers while reference 0 waits,
-                                                a clear during an estimate pass
-                                                (bins not yet swept read as unloaded)
+                                                a clear during an estimate pass (the
+                                                estimate keeps its table), a clear
+                                                and at once a frame whose estimate
+                                                opens during its sweep (bins not yet
+                                                swept read as unloaded)
 clr_i, and clr_i in the clock of an event       nine times
 counts saturating at 255                        300 payload windows
 ==============================================  =====================================
@@ -229,13 +242,14 @@ counts and fails if a cover point it is listed for stayed at zero.
 ========================================  ================================
 cover point                               required in
 ========================================  ================================
-two-copy estimate                         ce_top_frames, ce_top_rate
-adv low; in_ready_o low                   ce_top_frames, ce_top_stall
+two-copy estimate                         ce_top_frames, ce_top_rate, _clear
+adv low; in_ready_o low                   ce_top_frames, ce_top_stall;
+                                          adv low also ce_top_clear
 SX <= 0; SN_c = 0                         ce_top_frames
 alignment shift of 16 or more             ce_top_frames
 estimate component of 16,000 or more      ce_top_frames
-replay                                    ce_top_errors, _stall, _rate
-estimate from reference 1 alone           ce_top_errors
+replay                                    ce_top_errors, _stall, _rate, _clear
+estimate from reference 1 alone           ce_top_errors, ce_top_clear
 reference 0 replaced                      ce_top_errors
 clr_i with an event; event on a           ce_top_errors
 saturated count
@@ -243,9 +257,9 @@ payload starts a frame without            ce_top_errors
 references; payloads missing in a frame;
 payload index wraps
 estimate from an incomplete table         ce_top_errors
-estimate bin not yet swept                ce_top_errors, ce_top_reset
-clear during a frame                      ce_top_errors
-loader write waits for the pass           ce_top_errors, ce_top_load
+estimate bin not yet swept                ce_top_errors, _reset, _clear
+clear during a frame                      ce_top_errors, ce_top_clear
+loader write waits for the pass           ce_top_errors, _load, _clear
 value outside a window dropped            ce_top_reset
 zero entry; bin loaded again; fmin        ce_top_load
 lowered

@@ -263,12 +263,14 @@ module ce_load
   end
 
   always_comb begin
-    tbl_o           = '0;
-    tbl_o.complete  = complete_q;
-    tbl_o.count     = count_q;
-    tbl_o.fmin      = fmin_q;
-    tbl_o.sweeping  = (state_q == CE_LD_SWEEP);
-    tbl_o.sweep_ptr = sweep_ptr_q;
+    tbl_o            = '0;
+    tbl_o.complete   = complete_q;
+    tbl_o.count      = count_q;
+    tbl_o.fmin       = fmin_q;
+    tbl_o.sweeping   = (state_q == CE_LD_SWEEP);
+    tbl_o.sweep_ptr  = sweep_ptr_q;
+    // An estimate opening in this clock reads the sweep state after it.
+    tbl_o.clear_take = take && ld_clear_i;
   end
 
   assign ld_ready_o     = ready_q;

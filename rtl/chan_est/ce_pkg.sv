@@ -261,6 +261,7 @@ package ce_pkg;
     logic [RF_W-1:0]   fmin;
     logic              sweeping;
     logic [RAM_AW-1:0] sweep_ptr;
+    logic              clear_take;  // a clear taken in this clock: sweeping from the next
   } ce_tbl_t;
 
   // One leading-one conversion request and its result.

@@ -69,37 +69,41 @@ module ce_seq
   } decision_t;
 
   // Control state (reset).
-  ce_frame_e             frame_q;
-  logic      [IDX_W-1:0] m_q;
-  logic                  open_q;
-  logic                  replay_q;
-  logic      [BIN_W-1:0] rep_k_q;
-  logic                  est_pass_q;
-  EV_T                   ev_q;
-  RAM_REQ_T              req_q;
-  ITEM_T                 item_q;
+  ce_frame_e              frame_q;
+  logic      [ IDX_W-1:0] m_q;
+  logic                   open_q;
+  logic                   replay_q;
+  logic      [ BIN_W-1:0] rep_k_q;
+  logic                   est_pass_q;
+  logic                   pass_sweeping_q;  // the sweep state the open estimate reads
+  logic      [RAM_AW-1:0] pass_sweep_ptr_q;
+  EV_T                    ev_q;
+  RAM_REQ_T               req_q;
+  ITEM_T                  item_q;
 
   // Window parameters, written at the opening and read only while it is open
   // (no reset).
-  logic      [ EC_W-1:0] e0_q;
-  ce_op_e                win_op_q;
-  ce_meta_t              win_meta_q;
-  logic      [ SH_W-1:0] win_sh0_q;
-  logic      [ SH_W-1:0] win_sh1_q;
-  logic      [ EC_W-1:0] win_ec_q;
-  logic      [ RF_W-1:0] win_fmin_q;
-  ce_meta_t              rep_meta_q;
-  logic      [ EC_W-1:0] rep_ec_q;
-  logic      [ RF_W-1:0] rep_fmin_q;
+  logic      [  EC_W-1:0] e0_q;
+  ce_op_e                 win_op_q;
+  ce_meta_t               win_meta_q;
+  logic      [  SH_W-1:0] win_sh0_q;
+  logic      [  SH_W-1:0] win_sh1_q;
+  logic      [  EC_W-1:0] win_ec_q;
+  logic      [  RF_W-1:0] win_fmin_q;
+  ce_meta_t               rep_meta_q;
+  logic      [  EC_W-1:0] rep_ec_q;
+  logic      [  RF_W-1:0] rep_fmin_q;
 
-  decision_t             dec;
-  logic                  opening;
-  logic                  issue_head;
-  logic                  issue_replay;
-  logic                  drop_head;
-  ITEM_T                 item_next;
-  RAM_REQ_T              stream_req;
-  logic                  est_last_issued;
+  decision_t              dec;
+  logic                   opening;
+  logic                   issue_head;
+  logic                   issue_replay;
+  logic                   drop_head;
+  ITEM_T                  item_next;
+  RAM_REQ_T               stream_req;
+  logic                   est_last_issued;
+  logic                   est_sweeping;
+  logic      [RAM_AW-1:0] est_sweep_ptr;
 
   // ---- the opening decision, from the window's first value and the frame state
   function automatic logic signed [OUT_EXP_W-1:0] est_exp(logic [EC_W-1:0] ec,
@@ -210,6 +214,25 @@ module ce_seq
   assign drop_head = adv_i && !replay_q && head_i.valid && !open_q && (head_i.bin != '0);
   assign pop_o = issue_head || (opening && !dec.replay) || drop_head;
 
+  // The sweep state that an issued bin reads. An estimate reads one table, the one
+  // standing after its opening clock (specification, chan_est, "Load during a frame"):
+  // in the opening clock that is the loader's state with this clock's clear applied,
+  // and for the rest of the pass the state held from then. The pass holds the sweep's
+  // writes, so only a clear could change the loader's state meanwhile; its sweep runs
+  // after the pass, for the estimates that open later. Items other than estimates
+  // ignore the bit.
+  always_comb begin
+    est_sweeping  = tbl_i.sweeping;
+    est_sweep_ptr = tbl_i.sweep_ptr;
+    if (est_pass_q) begin
+      est_sweeping  = pass_sweeping_q;
+      est_sweep_ptr = pass_sweep_ptr_q;
+    end else if (tbl_i.clear_take) begin
+      est_sweeping  = 1'b1;
+      est_sweep_ptr = '0;
+    end
+  end
+
   always_comb begin
     logic [BIN_W-1:0] bin;
     item_next = '0;
@@ -244,7 +267,7 @@ module ce_seq
       end
     end
     // A bin the sweep has not reached reads as unloaded, whatever the RAM holds.
-    item_next.unswept = tbl_i.sweeping && (item_next.bin >= tbl_i.sweep_ptr);
+    item_next.unswept = est_sweeping && (item_next.bin >= est_sweep_ptr);
   end
 
   // The stream's RAM request: a copy-half write for window 0, a read for an estimate.
@@ -280,15 +303,17 @@ module ce_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_q    <= CE_F_NONE;
-      m_q        <= '0;
-      open_q     <= 1'b0;
-      replay_q   <= 1'b0;
-      rep_k_q    <= '0;
-      est_pass_q <= 1'b0;
-      ev_q       <= '0;
-      req_q      <= '0;
-      item_q     <= '0;
+      frame_q          <= CE_F_NONE;
+      m_q              <= '0;
+      open_q           <= 1'b0;
+      replay_q         <= 1'b0;
+      rep_k_q          <= '0;
+      est_pass_q       <= 1'b0;
+      pass_sweeping_q  <= 1'b0;
+      pass_sweep_ptr_q <= '0;
+      ev_q             <= '0;
+      req_q            <= '0;
+      item_q           <= '0;
     end else begin
       ev_q <= '0;
       if (adv_i) begin
@@ -324,6 +349,10 @@ module ce_seq
         end
       end
       est_pass_q <= (est_pass_q || (opening && dec.est)) && !est_last_issued;
+      if (opening && dec.est) begin
+        pass_sweeping_q  <= est_sweeping;
+        pass_sweep_ptr_q <= est_sweep_ptr;
+      end
     end
   end
 
@@ -368,6 +397,22 @@ module ce_seq
   assert property (@(posedge clk) disable iff (!rst_n)
       est_pass_q && adv_i && req_q.valid |-> !(req_q.write && req_q.owner == CE_OWNER_LOADER))
   else $error("ce_seq: table written during an estimate pass");
+  // The held sweep state is the loader's for as long as no clear is taken in the
+  // pass: the pass holds the sweep's writes.
+  logic chk_clear_in_pass_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_clear_in_pass_q <= 1'b0;
+    end else if (!est_pass_q) begin
+      chk_clear_in_pass_q <= 1'b0;
+    end else if (tbl_i.clear_take) begin
+      chk_clear_in_pass_q <= 1'b1;
+    end
+  end
+  a_pass_sweep_held :
+  assert property (@(posedge clk) disable iff (!rst_n) est_pass_q && !chk_clear_in_pass_q |->
+      pass_sweeping_q == tbl_i.sweeping && (!pass_sweeping_q || pass_sweep_ptr_q == tbl_i.sweep_ptr))
+  else $error("ce_seq: the sweep moved under an estimate");
   // One owner of the request register: the stream always wins it.
   a_stream_first :
   assert property (@(posedge clk) disable iff (!rst_n) ld_gnt_o |-> !stream_req.valid);

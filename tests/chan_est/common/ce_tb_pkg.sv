@@ -411,4 +411,473 @@ package ce_tb_pkg;
     end
   endfunction
 
+  // ---------------------------------------------------------------- clear around an estimate
+  // Operations (chan_est specification, "Schedule") and what the rule of "Load during a
+  // frame" fixes of an estimate's unmasked bins.
+  localparam int OP_EST2 = 3;
+  localparam int OP_EST1 = 4;
+  localparam int OP_EST1R = 5;
+  localparam int EXPECT_ANY = 0;
+  localparam int EXPECT_UNTOUCHED = 1;  // every non-zero bin of the loaded table
+  localparam int EXPECT_ALL_MASKED = 2;  // none
+  localparam int ENT_UNLOADED_F = 15;  // f of the unloaded code
+  localparam int FMIN_CLEARED = 15;  // fmin after a clear
+
+  // A clear taken around an estimate's opening (chan_est specification, "Windows, frames
+  // and errors", "Load during a frame: the rule"): the clear offered in a given clock
+  // after the opening, a consumer stall over the estimate's last bins, and the estimate
+  // window expected from a snapshot of the table standing after the opening clock (the
+  // model's entries and sweep flag and pointer, checked against the loads and clears
+  // sent) by the arithmetic of "Bit-true arithmetic" on the reference windows sent,
+  // apart from the clock-level sequencing. The estimate windows of the block and of the
+  // model and the quality strobe are checked against it; mismatches go to errs.
+  class clear_check;
+    load_drv ldr;
+    consumer cons;
+    string errs[$];
+    int stall_clks = 200;
+    // the case: the window whose bin 0 opens the estimate, its operation, the clear
+    bit arm = 1'b0;
+    bit arm_kind;
+    int arm_index;
+    int op;
+    int expect_bins;
+    int clear_offset = -1;  // clocks after the opening clock; -1 none
+    longint open_at = -1;
+    longint open_clock = -1;
+    longint clear_at = -1;
+    longint clear_clock = -1;
+    bit cleared = 1'b0;  // a clear taken since the table was loaded in full
+    longint last_clear_clock = -1;
+    bit stall_arm = 1'b0;
+    bit stall_check_due = 1'b0;
+    bit stall_check = 1'b0;
+    bit stall_held = 1'b0;
+    longint stall_from = -1;
+    // the table as loaded and the reference windows sent
+    int tbl_a[N];
+    int tbl_b[N];
+    int nonzero = 0;
+    int tbl_fmin = FMIN_CLEARED;
+    int x0_i[N];
+    int x0_q[N];
+    int x1_i[N];
+    int x1_q[N];
+    int e0;
+    int e1;
+    // the status read in the opening clock, the snapshot after it, the expected window
+    int open_complete;
+    int open_fmin;
+    int sweeping;
+    int sweep_ptr;
+    bit exp_valid = 1'b0;
+    int exp_index;
+    int exp_exp;
+    int exp_active;
+    int exp_i[N];
+    int exp_q[N];
+    bit exp_mask[N];
+    bit q_due = 1'b0;
+    int q_sig;
+    int q_noise;
+    int q_snr;
+    int q_bins;
+    int q_got;
+    // the estimate windows taken: 0 from the block, 1 from the model
+    int cap_n[2];
+    int cap_index[2];
+    int cap_exp[2];
+    int cap_i[2][N];
+    int cap_q[2][N];
+    bit cap_mask[2][N];
+    int windows[2];
+    int active[2];
+
+    function new(load_drv l, consumer c);
+      ldr  = l;
+      cons = c;
+    endfunction
+
+    function void err(input string msg);
+      errs.push_back(msg);
+    endfunction
+
+    // The table loaded in full (after a clear), as the bench sent it.
+    function void load_done(input int ta[N], input int tb[N]);
+      nonzero  = 0;
+      tbl_fmin = FMIN_CLEARED;
+      for (int k = 0; k < N; k++) begin
+        tbl_a[k] = ta[k];
+        tbl_b[k] = tb[k];
+        if (ta[k] != 0 || tb[k] != 0) begin
+          int qi;
+          int qq;
+          int f;
+          void'(cem_recip(ta[k], tb[k], qi, qq, f));
+          if (f < tbl_fmin) tbl_fmin = f;
+          nonzero++;
+        end
+      end
+      cleared = 1'b0;
+    endfunction
+
+    // The two copies of a frame: a channel times the table, with noise.
+    function void refs(input int exp0, input int exp1);
+      real base_re[N];
+      real base_im[N];
+      real peak = real'(cem_rng_range(64, STORE_MAX - 2000));
+      real noise = peak * (0.001 + 0.1 * cem_rng_uniform());
+      gen_base(tbl_a, tbl_b, peak, base_re, base_im);
+      gen_values(3, base_re, base_im, noise, x0_i, x0_q);
+      gen_values(3, base_re, base_im, noise, x1_i, x1_q);
+      e0 = exp0;
+      e1 = exp1;
+    endfunction
+
+    function void reset_state();
+      arm = 1'b0;
+      open_at = -1;
+      clear_at = -1;
+      stall_arm = 1'b0;
+      stall_check_due = 1'b0;
+      stall_check = 1'b0;
+      exp_valid = 1'b0;
+      q_due = 1'b0;
+      cap_n = '{0, 0};
+    endfunction
+
+    // Watch for the opening by bin 0 of window (kind, index), operation o; a clear
+    // offset clocks after the opening clock (0: in it; -1: none).
+    function void watch(input bit kind, input int index, input int o, input int offset,
+                        input int expect_what);
+      reset_state();
+      arm = 1'b1;
+      arm_kind = kind;
+      arm_index = index;
+      op = o;
+      clear_offset = offset;
+      expect_bins = expect_what;
+      open_clock = -1;
+      clear_clock = -1;
+      stall_held = 1'b0;
+      windows = '{0, 0};
+      active = '{-1, -1};
+      q_got = -1;
+    endfunction
+
+    // Before the drivers of a clock: the clear due in it offered (the load port is idle).
+    function void before_drive(input longint clock);
+      load_xfer_t x;
+      if (clear_at != clock) return;
+      if (!ldr.idle()) err("the load driver busy in the clock a clear was due");
+      x.clear = 1'b1;
+      x.bin = cem_rng_range(0, N - 1);
+      x.a = cem_rng_range(-32768, 32767);
+      x.b = cem_rng_range(-32768, 32767);
+      ldr.queue.push_front(x);
+    endfunction
+
+    // After the drivers, before the model's step: the clear, the opening and the stall
+    // watched for, the windows and the quality strobe of the clock taken, the table
+    // status read in the opening clock.
+    function void before_step(
+        input longint clock, input bit in_taken, input stream_val_t in_val, input bit ld_taken,
+        input load_xfer_t ld_val, input bit ready, input bit out_valid, input int out_i,
+        input int out_q, input bit out_last, input int out_kind, input int out_index,
+        input int out_exp, input bit out_mask, input bit q_valid, input int q_signal_o,
+        input int q_noise_o, input int q_snr_o, input int q_bins_o);
+      int m_valid, m_i, m_q, m_bin, m_last, m_kind, m_index, m_exp, m_mask;
+      int m_in_ready, m_ld_ready, m_complete, m_count, m_busy;
+      if (ld_taken && ld_val.clear) begin
+        cleared = 1'b1;
+        last_clear_clock = clock;
+      end
+      if (clear_at == clock) begin
+        if (!(ld_taken && ld_val.clear)) err("the clear was not taken in its clock");
+        clear_clock = clock;
+        clear_at = -1;
+        if (stall_check_due) begin
+          stall_check_due = 1'b0;
+          stall_check = 1'b1;
+        end
+      end
+      if (in_taken) begin
+        if (arm && in_val.bin == 0 && in_val.kind == arm_kind && in_val.index == arm_index) begin
+          arm = 1'b0;
+          open_at = clock + 1;
+          open_clock = open_at;
+          if (clear_offset >= 0) clear_at = open_at + clear_offset;
+        end
+        // out_ready low from the clock reference 1's bin 510 is taken: bin 511 enters the
+        // input skid entry while bin 510 waits in S0; the clear in the next clock
+        if (stall_arm && in_val.kind == 1'b0 && in_val.index != 0) begin
+          if (in_val.bin == N - 3) begin
+            cons.stall_left = stall_clks;
+            stall_from = clock + 1;
+          end
+          if (in_val.bin == N - 1) begin
+            if (clock != stall_from + 1)
+              err("reference 1's last bin not taken in the stall's second clock");
+            stall_arm = 1'b0;
+            clear_at = clock + 1;
+            stall_check_due = 1'b1;
+          end
+        end
+      end
+      if (out_valid && ready && out_kind == CEM_KIND_EST)
+        take(0, out_i, out_q, out_last, out_index, out_exp, out_mask);
+      cem_blk_out(m_valid, m_i, m_q, m_bin, m_last, m_kind, m_index, m_exp, m_mask);
+      if (m_valid != 0 && ready && m_kind == CEM_KIND_EST)
+        take(1, m_i, m_q, m_last != 0, m_index, m_exp, m_mask != 0);
+      if (q_valid) begin
+        if (!q_due) err("a quality strobe with no two-copy estimate due");
+        else begin
+          if (q_signal_o != q_sig || q_noise_o != q_noise || q_snr_o != q_snr || q_bins_o != q_bins)
+            err($sformatf(
+                "quality signal %0d noise %0d snr %0d bins %0d; from the table after the opening %0d %0d %0d %0d",
+                q_signal_o,
+                q_noise_o,
+                q_snr_o,
+                q_bins_o,
+                q_sig,
+                q_noise,
+                q_snr,
+                q_bins
+                ));
+          q_got = q_bins_o;
+          q_due = 1'b0;
+        end
+      end
+      if (open_at == clock) begin
+        cem_blk_ctl(m_in_ready, m_ld_ready, m_complete, m_count, m_busy);
+        open_complete = m_complete;
+        open_fmin = cem_blk_fmin();
+        if (cem_blk_est_pass() != 0) err("an estimate pass running before the opening");
+        // the status against the loads and clears sent: a clear before this clock leaves
+        // an empty table, else the full table is standing
+        begin
+          bit prior = cleared && last_clear_clock < clock;
+          if (open_complete != (prior ? 0 : 1) || open_fmin != (prior ? FMIN_CLEARED : tbl_fmin))
+            err($sformatf(
+                "the table status in the opening clock: complete %0d fmin %0d; from the loads and clears sent %0d %0d",
+                open_complete,
+                open_fmin,
+                prior ? 0 : 1,
+                prior ? FMIN_CLEARED : tbl_fmin
+                ));
+        end
+      end
+    endfunction
+
+    // After the model's step: the snapshot of the opening clock, the stall's hold.
+    function void after_step(input longint clock);
+      if (open_at == clock) begin
+        if (cem_blk_est_pass() == 0) err("no estimate opened in the clock after its bin 0");
+        expect_window();
+        open_at = -1;
+      end
+      if (stall_check) begin
+        stall_check = 1'b0;
+        if (cem_blk_est_pass() == 0) err("the estimate's last bin was issued before the clear");
+        else if (cons.stall_left == 0) err("the consumer stall ended before the clear");
+        else stall_held = 1'b1;
+      end
+    endfunction
+
+    // The expected window from the table standing after the opening clock: bins at or
+    // above the pointer of a running sweep read as unloaded; the status of the opening
+    // clock; the entries checked against the loads and clears sent.
+    function void expect_window();
+      int ec;
+      int sh0 = 0;
+      int sh1 = 0;
+      longint sx = 0;
+      longint sn = 0;
+      int n = 0;
+      int bad_entries = 0;
+      int first_bad = -1;
+      cem_blk_sweep(sweeping, sweep_ptr);
+      if (sweeping != 0 && !cleared) err("the table swept after the opening with no clear taken");
+      case (op)
+        OP_EST2: begin
+          ec  = e0 > e1 ? e0 : e1;
+          sh0 = ec - e0;
+          sh1 = ec - e1;
+        end
+        OP_EST1: ec = e1;
+        default: ec = e0;
+      endcase
+      exp_index  = (op == OP_EST2 ? 2 : 1) | (open_complete != 0 ? 0 : 4);
+      exp_exp    = ec + 1 - open_fmin;
+      exp_active = 0;
+      for (int k = 0; k < N; k++) begin
+        int word = cem_blk_entry(k);
+        bit unswept = sweeping != 0 && k >= sweep_ptr;
+        int want;
+        int qi;
+        int qq;
+        int f;
+        int x0a_i;
+        int x0a_q;
+        int x1a_i;
+        int x1a_q;
+        int h_i;
+        int h_q;
+        if (cleared && !unswept) want = cem_ent_pack(0, 0, ENT_UNLOADED_F);
+        else if (tbl_a[k] == 0 && tbl_b[k] == 0) want = cem_ent_pack(0, 0, 0);
+        else want = cem_recip(tbl_a[k], tbl_b[k], qi, qq, f);
+        if (word != want) begin
+          bad_entries++;
+          if (first_bad < 0) first_bad = k;
+        end
+        case (op)
+          OP_EST2: begin
+            x0a_i = cem_nrm(x0_i[k], sh0);
+            x0a_q = cem_nrm(x0_q[k], sh0);
+            x1a_i = cem_nrm(x1_i[k], sh1);
+            x1a_q = cem_nrm(x1_q[k], sh1);
+          end
+          OP_EST1: begin
+            x0a_i = x1_i[k];
+            x0a_q = x1_q[k];
+            x1a_i = x1_i[k];
+            x1a_q = x1_q[k];
+          end
+          default: begin
+            x0a_i = x0_i[k];
+            x0a_q = x0_q[k];
+            x1a_i = x0_i[k];
+            x1a_q = x0_q[k];
+          end
+        endcase
+        exp_mask[k] = cem_ent_code(word) != CEM_ENT_ACTIVE || unswept;
+        h_i = 0;
+        h_q = 0;
+        if (!exp_mask[k]) begin
+          cem_ent_unpack(word, qi, qq, f);
+          cem_hest(x0a_i + x1a_i, x0a_q + x1a_q, qi, qq, f - open_fmin, h_i, h_q);
+          exp_active++;
+          if (op == OP_EST2) begin
+            sx += longint'(x1a_i) * x0a_i + longint'(x1a_q) * x0a_q;
+            sn += longint'(x1a_i - x0a_i) * (x1a_i - x0a_i) +
+                longint'(x1a_q - x0a_q) * (x1a_q - x0a_q);
+            n++;
+          end
+        end
+        exp_i[k] = h_i;
+        exp_q[k] = h_q;
+      end
+      if (bad_entries > 0)
+        err($sformatf(
+            "the table after the opening: %0d entries differ from the loads and clears sent (first bin %0d)",
+            bad_entries,
+            first_bad
+            ));
+      exp_valid = 1'b1;
+      if (op == OP_EST2) begin
+        cem_qual_levels(sx, sn, n, ec, q_sig, q_noise, q_snr);
+        q_bins = n;
+        q_due  = 1'b1;
+      end
+    endfunction
+
+    // One estimate value taken (0 from the block, 1 from the model); at the window's end
+    // the window against the expected one.
+    function void take(input int who, input int value_i, input int value_q, input bit last,
+                       input int index, input int exponent, input bit mask);
+      string name = who == 0 ? "block" : "model";
+      int n = cap_n[who];
+      if (n == 0) begin
+        cap_index[who] = index;
+        cap_exp[who]   = exponent;
+      end
+      if (n < N) begin
+        cap_i[who][n] = value_i;
+        cap_q[who][n] = value_q;
+        cap_mask[who][n] = mask;
+      end
+      cap_n[who] = n + 1;
+      if (!last && n + 1 < N) return;
+      cap_n[who] = 0;
+      windows[who]++;
+      active[who] = 0;
+      if (!exp_valid) begin
+        err($sformatf("%s: an estimate window with none expected", name));
+        return;
+      end
+      if (n + 1 != N) err($sformatf("%s: an estimate window of %0d values", name, n + 1));
+      if (cap_index[who] != exp_index || cap_exp[who] != exp_exp)
+        err($sformatf(
+            "%s: estimate window index %0h exponent %0d; from the table after the opening %0h %0d",
+            name,
+            cap_index[who],
+            cap_exp[who],
+            exp_index,
+            exp_exp
+            ));
+      begin
+        int bad = 0;
+        int first = -1;
+        for (int k = 0; k < N; k++) begin
+          if (!cap_mask[who][k]) active[who]++;
+          if (cap_i[who][k] != exp_i[k] || cap_q[who][k] != exp_q[k] ||
+              cap_mask[who][k] != exp_mask[k]) begin
+            bad++;
+            if (first < 0) first = k;
+          end
+        end
+        if (bad > 0)
+          err($sformatf(
+              "%s: %0d estimate bins differ from the table after the opening (first bin %0d: (%0d, %0d) mask %0d; expected (%0d, %0d) mask %0d)",
+              name,
+              bad,
+              first,
+              cap_i[who][first],
+              cap_q[who][first],
+              cap_mask[who][first],
+              exp_i[first],
+              exp_q[first],
+              exp_mask[first]
+              ));
+      end
+    endfunction
+
+    // The end of a case: one estimate window from the block and one from the model, the
+    // quality strobe of a two-copy estimate seen, the rule's figure; one line of figures.
+    function void finish(input string name, input string label);
+      string clear_txt;
+      string q_txt;
+      if (arm || open_clock < 0) err($sformatf("%s: the estimate never opened", label));
+      if (clear_at >= 0) err($sformatf("%s: the clear was never taken", label));
+      if (windows[0] != 1 || windows[1] != 1)
+        err($sformatf(
+            "%s: %0d estimate windows from the block, %0d from the model, 1 due",
+            label,
+            windows[0],
+            windows[1]
+            ));
+      if (q_due) err($sformatf("%s: no quality strobe", label));
+      if (expect_bins == EXPECT_UNTOUCHED && exp_active != nonzero)
+        err($sformatf(
+            "%s: %0d unmasked bins from the table after the opening, %0d loaded",
+            label,
+            exp_active,
+            nonzero
+            ));
+      if (expect_bins == EXPECT_ALL_MASKED && exp_active != 0)
+        err($sformatf(
+            "%s: %0d unmasked bins from the table after the opening, none due", label, exp_active));
+      if (clear_clock >= open_clock)
+        clear_txt = $sformatf("clear %0d clocks after the opening", clear_clock - open_clock);
+      else if (clear_clock >= 0)
+        clear_txt = $sformatf("clear %0d clocks before the opening", open_clock - clear_clock);
+      else clear_txt = "no clear from the opening on";
+      if (op == OP_EST2) q_txt = $sformatf("q_bins_o %0d (expected %0d)", q_got, q_bins);
+      else q_txt = "q_bins_o not updated (one copy, no quality)";
+      $display(
+          "ce_top_clear %s: %s: %s; sweep after the opening %0d, pointer %0d; unmasked bins %0d (block), %0d (model), %0d expected; %s",
+          name, label, clear_txt, sweeping, sweep_ptr, active[0], active[1], exp_active, q_txt);
+    endfunction
+  endclass
+
 endpackage

@@ -207,6 +207,10 @@ package cem_dpi_pkg;
   import "DPI-C" function int cem_blk_frame_state();
   import "DPI-C" function int cem_blk_ld_state();
   import "DPI-C" function int cem_blk_est_pass();
+  import "DPI-C" function void cem_blk_sweep(
+    output int sweeping,
+    output int ptr
+  );
   import "DPI-C" function int cem_blk_replay();
   import "DPI-C" function void cem_blk_sums(
     output longint sx,

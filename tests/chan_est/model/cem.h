@@ -168,6 +168,7 @@ int cem_blk_fmin(void);
 int cem_blk_frame_state(void);
 int cem_blk_ld_state(void);
 int cem_blk_est_pass(void);
+void cem_blk_sweep(int *sweeping, int *ptr);    /* the loader's sweep flag and pointer */
 int cem_blk_replay(void);
 void cem_blk_sums(long long *sx, long long *sn, int *n, int *ec); /* of the last estimate */
 long long cem_blk_clock(void);

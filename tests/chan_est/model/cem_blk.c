@@ -54,6 +54,9 @@ typedef struct {
     int win_okind, win_oindex, win_oexp, win_sh0, win_sh1, win_ec, win_fmin;
     int replay, replay_ptr;
     int est_pass;
+    /* the sweep state an estimate reads: written in its opening clock, held until its
+     * last bin is issued, so that the whole estimate sees one table */
+    int win_sweeping, win_sweep_ptr;
     /* RAM */
     unsigned int copy[CEM_N];
     unsigned int tbl[CEM_N];
@@ -218,6 +221,10 @@ void cem_blk_step(int in_valid, int in_i, int in_q, int in_bin, int in_last, int
     const int adv = adv_now();
     const int head_taken = S.out_head.valid && out_ready;
     const int nref = (ref_windows & 3) == 3 ? 2 : (ref_windows & 3);
+    /* a clear taken in this clock: the sweep state after the clock is (sweeping, 0) */
+    const int clear_take = S.ld_state == LD_IDLE && ld_valid && ld_clear;
+    const int sweeping_after = S.ld_state == LD_SWEEP || clear_take;
+    const int sweep_ptr_after = clear_take ? 0 : S.sweep_ptr;
     int s0_taken = 0;
     item_t issue;             /* the item entering S1 this clock */
     int stream_req = 0;
@@ -241,7 +248,7 @@ void cem_blk_step(int in_valid, int in_i, int in_q, int in_bin, int in_last, int
             issue.oexp = S.win_oexp;
             issue.fmin = S.win_fmin;
             issue.ec = S.win_ec;
-            issue.unswept = S.ld_state == LD_SWEEP && issue.bin >= S.sweep_ptr;
+            issue.unswept = S.win_sweeping && issue.bin >= S.win_sweep_ptr;
             stream_req = 1;
             sreq.valid = 1;
             sreq.write = 0;
@@ -293,6 +300,8 @@ void cem_blk_step(int in_valid, int in_i, int in_q, int in_bin, int in_last, int
                         N.fstate = F_EST;
                         N.m_last = 0;
                         N.est_pass = 1;
+                        N.win_sweeping = sweeping_after;
+                        N.win_sweep_ptr = sweep_ptr_after;
                     } else {
                         const int n = v->index & 0xFFFF;
                         const int delta = (n - S.m_last) & 0xFFFF;
@@ -301,6 +310,8 @@ void cem_blk_step(int in_valid, int in_i, int in_q, int in_bin, int in_last, int
                         N.win_okind = CEM_KIND_PAY;
                         if (S.fstate == F_REF0) {
                             start_replay = 1;
+                            N.win_sweeping = sweeping_after;
+                            N.win_sweep_ptr = sweep_ptr_after;
                             N.win_ec = S.e0;
                             N.win_fmin = fmin;
                             N.win_oindex = 1 | (complete ? 0 : 4);
@@ -351,7 +362,7 @@ void cem_blk_step(int in_valid, int in_i, int in_q, int in_bin, int in_last, int
                         issue.oexp = N.win_oexp;
                         issue.fmin = N.win_fmin;
                         issue.ec = N.win_ec;
-                        issue.unswept = S.ld_state == LD_SWEEP && 0 >= S.sweep_ptr;
+                        issue.unswept = N.win_sweeping && 0 >= N.win_sweep_ptr;
                         stream_req = 1;
                         sreq.valid = 1;
                         sreq.addr = 0;
@@ -388,7 +399,7 @@ void cem_blk_step(int in_valid, int in_i, int in_q, int in_bin, int in_last, int
                         issue.sh1 = w->win_sh1;
                         issue.ec = w->win_ec;
                         issue.fmin = w->win_fmin;
-                        issue.unswept = S.ld_state == LD_SWEEP && v->bin >= S.sweep_ptr;
+                        issue.unswept = w->win_sweeping && v->bin >= w->win_sweep_ptr;
                         if (issue.unswept)
                             cover[CEM_CV_UNSWEPT]++;
                     }
@@ -780,6 +791,12 @@ int cem_blk_frame_state(void)
 int cem_blk_ld_state(void)
 {
     return S.ld_state;
+}
+
+void cem_blk_sweep(int *sweeping, int *ptr)
+{
+    *sweeping = S.ld_state == LD_SWEEP;
+    *ptr = S.sweep_ptr;
 }
 
 int cem_blk_est_pass(void)

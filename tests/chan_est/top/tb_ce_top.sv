@@ -1,7 +1,7 @@
 // chan_est top-level bench (chan_est specification, "Verification"): the whole block
 // against the clock-by-clock reference model, every output compared in every clock;
 // the stream, load and consumer drivers draw from the model's PRNG on named seeds.
-// +test= frames, errors, stall, reset, load, rate or random.
+// +test= frames, errors, stall, reset, load, rate, random or clear.
 
 module tb_ce_top
   import cem_dpi_pkg::*;
@@ -19,6 +19,10 @@ module tb_ce_top
   localparam int EST_LAT = 8;  // estimate's last bin after reference 1's last
   localparam int Q_LAT_REF = 12;  // quality strobe after reference 1's last
   localparam int REPLAY_HOLD = 512;  // the framer held back by one replay, at most
+  localparam longint CLEAR_MAX_CLOCKS = 64'd1_000_000;  // the clear test's watchdog
+  localparam int CLEAR_STALL_CLKS = 200;  // consumer stall over an estimate's last bins
+  localparam int CLEAR_CASES = 10;  // nine estimates checked, one cut by a reset
+  localparam int CLEAR_GAP_PCT = 10;  // idle clocks in the stream, one case
 
   // ---------------------------------------------------------------- signals
   logic                                clk;
@@ -159,6 +163,10 @@ module tb_ce_top
   int mon_kind = 0;
   int mon_index = 0;
   int mon_exp = 0;
+  // clear test
+  clear_check clc;
+  bit clear_on = 1'b0;
+  int clear_cases = 0;
 
   function automatic void fail(input string msg);
     n_errors++;
@@ -258,6 +266,13 @@ module tb_ce_top
       if (lat > worst_q_lat) worst_q_lat = lat;
     end
     for (int k = 0; k < CEM_NCNT; k++) if (cem_blk_count(k) > 0) ev_seen[k] = 1'b1;
+    if (clear_on) begin
+      if (clock_count > CLEAR_MAX_CLOCKS) begin
+        $display("TEST FAILED: watchdog, %0d clocks", clock_count);
+        $fatal(1, "watchdog");
+      end
+      if (rst_n) clc.before_drive(clock_count);
+    end
     // drivers
     src.drive(rst_n && in_ready === 1'b1, v_in, v);
     ldr.drive(rst_n && ld_ready === 1'b1, v_ld, x);
@@ -308,9 +323,19 @@ module tb_ce_top
       if (cem_blk_replay() != 0 && !was_replay) n_replays++;
       was_replay = cem_blk_replay() != 0;
     end
+    if (clear_on && rst_n)
+      clc.before_step(clock_count, in_taken_now, v, ld_taken_now, x, ready_now, out_valid === 1'b1,
+                      int'(out_i), int'(out_q), out_last === 1'b1, int'(out_kind), int'(out_index),
+                      int'(out_exp), out_mask === 1'b1, q_valid === 1'b1, int'(q_signal),
+                      int'(q_noise), int'(q_snr), int'(q_bins));
     if (rst_n)
       cem_blk_step(int'(v_in), v.i, v.q, v.bin, int'(v.last), int'(v.kind), v.index, v.exponent,
                    nref, int'(v_ld), int'(x.clear), x.bin, x.a, x.b, int'(ready_now), int'(clr));
+    if (clear_on && rst_n) begin
+      clc.after_step(clock_count);
+      foreach (clc.errs[k]) fail(clc.errs[k]);
+      clc.errs.delete();
+    end
     clock_count++;
   endfunction
 
@@ -594,7 +619,10 @@ module tb_ce_top
     end
     push_frame(3, 1, 1'b0, 1'b1, 1);
     wait_idle();
-    // a clear during an estimate pass: bins not yet swept read as unloaded
+    // a clear during an estimate pass: the estimate keeps its table (its bins are
+    // compared with the model's); then a clear and at once a frame whose estimate opens
+    // while that clear's sweep waits for the stream: its bins not yet swept read as
+    // unloaded
     push_frame(3, 0, 1'b1, 1'b0, 1);
     begin
       int waited = 0;
@@ -611,6 +639,9 @@ module tb_ce_top
       end
       clocks(100);
       push_clear();
+      wait_idle();
+      push_clear();
+      push_frame(3, 0, 1'b1, 1'b1, 1);
       wait_idle();
       src.burst = 1'b0;
     end
@@ -814,6 +845,189 @@ module tb_ce_top
     wait_idle(2_000_000);
   endtask
 
+  // ---------------------------------------------------------------- clear test
+  // A clear taken around an estimate's opening (chan_est specification, "Windows, frames
+  // and errors", "Load during a frame: the rule"): every output against the model in
+  // every clock as in every test, and each estimate window against the one expected from
+  // the table standing after its opening clock (ce_tb_pkg::clear_check).
+
+  // Clocks until a condition holds, at most limit (one place that runs the clocks): 0
+  // none, 1 the stream source idle, 2 the case's clear taken, 3 no quality strobe due, 4
+  // the table complete and the load port ready.
+  function automatic bit clear_met(input int cond);
+    case (cond)
+      1: return src.idle();
+      2: return clc.clear_clock >= 0;
+      3: return !clc.q_due;
+      4: return tbl_complete === 1'b1 && ld_ready === 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic clear_run(input int cond, input int limit);
+    int waited = 0;
+    while (waited < limit && !clear_met(
+        cond
+    )) begin
+      clocks(1);
+      waited++;
+    end
+  endtask
+
+  // A clear, then a full table of kind 0 (400 non-zero bins of 512), complete.
+  task automatic clear_load();
+    int ta[N];
+    int tb[N];
+    gen_table(0, ta, tb);
+    push_clear();
+    push_table(ta, tb, 1'b1);
+    wait_ld_idle();
+    // the last transfer is taken, its entry written LD_CLKS later
+    clear_run(4, 2 * CEM_LD_CLKS);
+    if (tbl_complete !== 1'b1) fail("the table not complete after its load");
+    clc.load_done(ta, tb);
+  endtask
+
+  // One case: the table loaded, the frame's windows sent, the clear offered where the case
+  // puts it, the estimate checked. Case 7 ends in a reset that cuts its estimate; 8 is a
+  // frame after it.
+  task automatic clear_case(input string name, input int c);
+    string label;
+    int op = OP_EST2;
+    bit open_kind = 1'b0;
+    int offset = -1;
+    int expect_bins = EXPECT_UNTOUCHED;
+    bit reload = 1'b1;
+    bit with_ref0 = 1'b1;
+    bit with_ref1 = 1'b1;
+    bit with_payload = 1'b0;
+    bit clear_before = 1'b0;
+    bit reset_cut = 1'b0;
+    bit stall = 1'b0;
+    bit gaps = 1'b0;
+    int e0 = cem_rng_range(0, 18);
+    int e1 = cem_rng_range(0, 18);
+    nref = 2;
+    case (c)
+      0: begin
+        label = "two-copy, clear in the opening clock";
+        offset = 0;
+        expect_bins = EXPECT_ALL_MASKED;
+      end
+      1: begin
+        label = "two-copy, clear before the opening";
+        clear_before = 1'b1;
+        expect_bins = EXPECT_ALL_MASKED;
+      end
+      2: begin
+        label = "two-copy, stall over bins 510 and 511, clear after reference 1's last";
+        stall = 1'b1;
+      end
+      3: begin
+        label = "one-copy (EST1), clear during the pass";
+        op = OP_EST1;
+        nref = 1;
+        offset = cem_rng_range(2, 450);
+        with_ref0 = 1'b0;
+        with_payload = 1'b1;
+      end
+      4: begin
+        label = "replay (EST1R), clear during the replay";
+        op = OP_EST1R;
+        open_kind = 1'b1;
+        offset = cem_rng_range(2, 450);
+        with_ref1 = 1'b0;
+        with_payload = 1'b1;
+      end
+      5: begin
+        label = "two-copy, exponents 3 and 4, clear 1 clock after the opening";
+        offset = 1;
+        e0 = 3;
+        e1 = 4;
+      end
+      6: begin
+        // gaps in the stream: clocks in the pass where the held sweep finds the port free
+        label  = "two-copy, gaps in the stream, clear 200 clocks after the opening";
+        offset = 200;
+        gaps   = 1'b1;
+      end
+      7: begin
+        label = "the next two-copy estimate, from the cleared table";
+        reload = 1'b0;
+        expect_bins = EXPECT_ALL_MASKED;
+      end
+      8: begin
+        label = "two-copy, a reset in operation after the clear";
+        offset = cem_rng_range(2, 100);
+        reset_cut = 1'b1;
+      end
+      default: begin
+        label = "two-copy after the reset";
+      end
+    endcase
+    if (reload) clear_load();
+    src.burst   = !gaps;
+    src.gap_pct = gaps ? CLEAR_GAP_PCT : 0;
+    clc.refs(e0, e1);
+    clc.watch(open_kind, 1, op, offset, expect_bins);
+    clc.stall_arm = stall;
+    if (with_ref0) push_window(1'b0, 0, clc.e0, clc.x0_i, clc.x0_q);
+    if (clear_before) begin
+      // the clear in the clock after reference 0's last bin is taken, reference 1 some
+      // clocks later: the sweep under way at the opening
+      clear_run(1, 10_000);
+      clc.clear_at = clock_count;
+      clear_run(0, cem_rng_range(20, 300));
+    end
+    if (with_ref1) push_window(1'b0, 1, clc.e1, clc.x1_i, clc.x1_q);
+    if (with_payload) begin
+      int  vi[N];
+      int  vq[N];
+      real br[N];
+      real bi[N];
+      gen_values(0, br, bi, 0.0, vi, vq);
+      push_window(1'b1, 1, cem_rng_range(0, 18), vi, vq);
+    end
+    if (reset_cut) begin
+      clear_run(2, 10_000);
+      if (clc.clear_clock < 0) fail("the clear before the reset was never taken");
+      clear_run(0, cem_rng_range(50, 300));
+      reset_block(2);
+      clc.reset_state();
+      $display(
+          "ce_top_clear %s: %s: clear %0d clocks after the opening, reset %0d clocks after the opening",
+          name, label, clc.clear_clock - clc.open_clock, clock_count - clc.open_clock);
+    end
+    wait_idle();
+    if (!reset_cut) begin
+      clear_run(3, 64);
+      clc.finish(name, label);
+      clear_cases++;
+      if (clear_before && (clc.sweeping == 0 || clc.sweep_ptr == 0))
+        fail("the sweep not under way at the opening");
+      if (stall && !clc.stall_held) fail("the stall did not hold the estimate's last bins");
+    end
+  endtask
+
+  // clear: a clear one clock and 200 clocks after a two-copy estimate's opening, during
+  // a one-copy estimate and a replay, under a consumer stall over the estimate's last
+  // bins; the controls a clear in the opening clock and one before it; the next estimate
+  // from the cleared table; a reset in operation after a clear.
+  task automatic test_clear(input string name);
+    int cases0 = clear_cases;
+    clc = new(ldr, cons);
+    clc.stall_clks = CLEAR_STALL_CLKS;
+    clear_on = 1'b1;
+    src.gap_pct = 0;
+    src.burst = 1'b1;
+    cons.ready_pct = 100;
+    for (int c = 0; c < CLEAR_CASES; c++) clear_case(name, c);
+    if (clear_cases - cases0 != CLEAR_CASES - 1)
+      fail($sformatf("%0d cases checked, %0d due", clear_cases - cases0, CLEAR_CASES - 1));
+    clear_on = 1'b0;
+    nref = 2;
+  endtask
+
   // ---------------------------------------------------------------- main
   initial run();
 
@@ -860,6 +1074,7 @@ module tb_ce_top
         "load":   test_load(names[n]);
         "rate":   test_rate(names[n]);
         "random": test_random(names[n]);
+        "clear":  test_clear(names[n]);
         default:  fail($sformatf("unknown test %s", test_name));
       endcase
     end
@@ -910,6 +1125,16 @@ module tb_ce_top
             CEM_CV_LD_WR_PASS
         };
         "rate": need = '{CEM_CV_EST2, CEM_CV_REPLAY};
+        "clear":
+        need = '{
+            CEM_CV_EST2,
+            CEM_CV_EST1,
+            CEM_CV_REPLAY,
+            CEM_CV_UNSWEPT,
+            CEM_CV_CLEAR_FRAME,
+            CEM_CV_LD_WR_PASS,
+            CEM_CV_ADV_LOW
+        };
         default: need = {};
       endcase
       for (int k = 0; k < CEM_NCV; k++)
