@@ -39,3 +39,7 @@ export TNS_END_PERCENT = 100
 # extracted netlist loses about 0.13 ns at the fast corner (macro A_DIN/A_ADDR
 # and short flop-to-flop paths), so repair with that much margin and more.
 export HOLD_SLACK_MARGIN = 0.2
+# The macro's A_DOUT pins have a max_capacitance of 0.064 pF; detailed routing
+# lengthened one of their nets past it (0.076 pF) after the global-route repair,
+# so that repair aims 20 % below each limit.
+export CAP_MARGIN = 20

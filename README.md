@@ -79,9 +79,10 @@ needs and runs exactly it.
 * `make pnr` (volley_sync), `make pnr-<block>`: the stock OpenROAD flow
   into `build/pnr/` and `build/pnr-<block>/`, outside CI, ending with the
   summary of `flow/pnr_summary.tcl` (nets routed, router DRC, worst setup
-  and hold slack at each corner, clock, instances, utilization, die); the
-  summary fails on any violation and on any report or figure it cannot
-  read, and `make pnr-summary-<block>` prints it again. `make gl-<block>`
+  and hold slack at each corner, clock, a minimum and a maximum delay of
+  its own on every data port, instances, utilization, die); the summary
+  fails on any violation and on any report or figure it cannot read, and
+  `make pnr-summary-<block>` prints it again. `make gl-<block>`
   (`make gl` for volley_sync) then checks that block's routed netlist:
   reset from X in Icarus and one top-level test on the netlist.
 
@@ -98,6 +99,33 @@ sums, CORDIC against double precision, the transient generator) and is
 cross-checked against NumPy (`model_numpy`); fft_framer's model likewise
 (`ff_model_self`, `ff_model_numpy` against `numpy.fft`); agc_loop's
 model checks its converter against its error bound (`agc_model_self`).
+
+## Integration
+
+Every block's `rst_n` is asserted asynchronously and released
+synchronously to `clk` by the integrator's reset controller. Blocks wired
+to one another are reset together, by the same `rst_n`: each block clears
+its output flops as soon as `rst_n` falls, and its neighbour samples them
+with no synchronizer (volley_sync's `det_o` into agc_loop's `hold_i`, its
+`sym_start_o` and `cfo_o` into fft_framer), so a block reset alone can
+lose, repeat or mix one value in its neighbour.
+
+## Timing constraints
+
+Each block's SDC (`flow/constraint.sdc`, `flow/<block>/constraint.sdc`)
+has the one 80 MHz clock (T = 12.5 ns, uncertainty 0.25 ns) and, on
+every data port, a maximum and a minimum delay of its own:
+
+| port | maximum | minimum |
+| --- | --- | --- |
+| input from a flop on the same clock | 0.3 T = 3.75 ns | 0.1 ns, the fast corner's clock-to-q of sg13g2_dfrbp_1 (the skew between two blocks' trees is the clock uncertainty) |
+| input of unknown source: asynchronous pins, quasi-static settings, `rst_n` | 0.3 T | 0 |
+| output (every output of every block is a flop) | 0.7 T = 8.75 ns: at the pin within 3.75 ns | -0.1 ns, minus the receiving flop's hold time (at most 0.1 ns at either corner) |
+
+On a block-to-block connection the source's share (0.3 T) and the
+sink's (0.7 T) add up to the period, and every hold check at a port can
+fail; the flow meets the inputs' small minimums with delay cells behind the
+ports.
 
 ## Status
 
@@ -132,8 +160,10 @@ counted (header byte 31, format 0x02); the fine energy condition is
   clock), `top_corners`, `top_arm` (120 arms in every state and in every
   frame cycle 0 to 35 of a frame in flight, 28 strobes in the arm-pulse
   clock itself), `top_stream` (10^6 samples at 16 clocks: 1,000,000
-  accepted, `drops: 0`), `top_targets` (200 frames at 30 dB: 200 within 8
-  samples, offset error at most 0.00059 spacings; targets 95 % and 0.02),
+  accepted, `drops: 0`), `top_targets` (200 frames at 30 dB, thresh_i
+  128, 300 LSB rms per component, the model's channel with 2 or 3 taps,
+  offsets uniform in +-3.5 spacings: 200 within 8 samples, offset error
+  at most 0.00059 spacings; targets 95 % and 0.02),
   `top_after_transient` (200 frames 64 to 2,000 samples after a
   transient: 192 detected within 8 samples and 0.02 spacings, target
   190; the 8 misses, all after a ringing with a decay constant of 69 to
@@ -173,16 +203,22 @@ counted (header byte 31, format 0x02); the fine energy condition is
   (a reset value of N_CAP that the arm pulse overwrites before the header
   is read), none survived. These are deliberate test bugs, applied only
   to copies of the tree.
-* `make pnr`: the stock OpenROAD flow on this RTL, one 80 MHz clock, delays
-  on all ports, slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners: die
-  1,000 x 1,000 um (1.0 mm2, the previous floorplan was 1.21 mm2), core
-  917,627 um2, 15,639 instances (1,450 flops, 3,236 timing-repair
-  buffers, the macro), utilization 78.9 % with the macro and 54.6 % of
-  the standard-cell area; every net routed, no router DRC violation,
-  worst setup slack +1.63 ns (slow corner), worst hold slack +0.11 ns
-  (fast corner), no negative slack at either corner, no timing exception
-  (clock minimum period 10.87 ns). 89 minutes on 4 cores beside other
-  builds.
+* `make pnr`: the stock OpenROAD flow on this RTL, one 80 MHz clock, a
+  minimum and a maximum delay on every data port (*Timing constraints*),
+  slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners: die 1,000 x
+  1,000 um, core 917,627 um2, 15,788 instances (1,450 flops, 2,271 hold
+  delay cells, the macro), utilization 79.2 % with the macro and 55.2 %
+  of the standard-cell area; every net routed, no router DRC or antenna
+  violation, no slew or capacitance violation, worst setup slack
+  +1.02 ns at the slow corner (thresh_i to the detector's threshold
+  product, through the hold repair's delay cells on that quasi-static
+  input) and +2.91 ns at the fast, worst hold slack +0.35 ns and
+  +0.04 ns, no timing exception (clock minimum period 11.48 ns). 57
+  minutes on 6 cores beside other builds. The first run with these
+  constraints met timing (+0.44 ns setup, +0.10 ns hold) but left one
+  macro output net at 0.076 pF against A_DOUT's limit of 0.064 pF, which
+  the summary failed; `flow/config.mk` now repairs 20 % inside the
+  capacitance limits (CAP_MARGIN).
 * `make gl`: on that routed netlist (15,618 cells and the macro), reset from
   X in Icarus passed (every output known and at its reset value through
   reset, arm, a stream and a second reset), and top_e2e on the netlist
@@ -286,17 +322,18 @@ pull the gain up), a host gain load (`load_i`, `load_gain_i`, clamped,
   above 97.1 % of branches and 100 % of lines, all 54 cover points hit;
   of the 30 mutants 27 killed, 1 proved equivalent by eqy, 1 waived (a
   reset value, unproved), 2 not finished.
-* `make pnr-agc_loop` on this RTL (its summary): die 310 x 310 um, 3,880
-  instances, 50,896 um2 of cells, utilization 71.3 %; every net routed
-  (3,911), no router DRC or antenna violation, every port with its
-  delay, no timing exception; worst setup slack +4.38 ns at the slow
-  corner and +6.89 ns at the fast, worst hold slack +0.74 ns and +0.15 ns
-  (minimum period 8.12 ns). The first run of this RTL was stopped by the
-  summary: the host's gain load ports had no input delay in the SDC
-  (fixed). No smaller die was tried: at 71 % the 310 um die was kept.
-* `make gl-agc_loop` on that routed netlist (3,880 cells): reset from X
+* `make pnr-agc_loop` on this RTL (its summary), with the port delays of
+  *Timing constraints* below: die 310 x 310 um, 4,034 instances, 53,329
+  um2 of cells, utilization 74.7 %; every net routed (4,065), no router
+  DRC or antenna violation, every data port with its own minimum and
+  maximum delay, no timing exception; worst setup slack +1.53 ns at the
+  slow corner (rst_n's recovery path, through the delay cells that hold
+  repair put on the input) and +2.77 ns at the fast, worst hold slack
+  +0.78 ns and +0.16 ns (minimum period 10.97 ns). 41 minutes on 2 cores
+  beside other builds. No smaller die was tried.
+* `make gl-agc_loop` on that routed netlist (4,034 cells): reset from X
   in Icarus passed (every output known), and `agc_top_bittrue` on the
-  netlist flattened with the cells' Liberty functions passed; 136 s.
+  netlist flattened with the cells' Liberty functions passed; 140 s.
 
 ### chan_est
 
@@ -309,7 +346,11 @@ saturating counts (payload without estimate, single reference,
 incomplete table, load during a frame, missing windows). It takes one
 value a clock in every window kind, so the framer never waits on it; the
 estimate's last bin leaves 8 clocks and the quality strobe 12 clocks after
-reference window 1's last bin.
+reference window 1's last bin. An estimate reads the table's sweep state
+as it stands after its opening clock, held to its last bin: a clear
+taken later, in a two-copy or one-copy estimate, a replay or under a
+stalled consumer, no longer masks the rest of that estimate (before this
+repair, a clear one clock after the opening left 1 of 400 bins).
 
 * Tests against the bit-true, clock-true model (every output compared in
   every clock): `ce_model_self`, `ce_model_truth` (the double-precision
@@ -318,20 +359,27 @@ reference window 1's last bin.
   `ce_unit_log`, `ce_unit_ram` (word and half mapping through the macro's
   array), `ce_unit_out`, `ce_unit_est`, `ce_top_frames`, `_errors`,
   `_stall`, `_reset`, `_load`, `_rate` (122,880 values in 122,880
-  clocks), `_random`; `ce_joint_a`, `ce_joint_b` (volley_sync ->
+  clocks), `_random`, `_clear` (a clear 1 and about 200 clocks after a
+  two-copy estimate's opening, during a one-copy estimate and a replay,
+  while a consumer stall holds an estimate's last bins, with a clear in
+  the opening clock and one before it as controls; each estimate also
+  against one computed from the table standing after its opening: 400 of
+  400 bins where the clear came later; the unrepaired RTL fails it);
+  `ce_joint_a`, `ce_joint_b` (volley_sync ->
   fft_framer -> chan_est, 50 frames at 30 dB with taps and offsets up to
   +-3.5 spacings: the first four payload symbols equalized by chan_est's
   estimate error-free in 50 of 50 frames, 80,000 decisions);
   `ce_acc_nmse` (Ĥ within -32.0 dB NMSE in every frame at 30 dB, worst
   -33.37 dB); `ce_acc_snr` (SNR estimate within +-1 dB from 10 to 40 dB in
   all 28 frames, worst +0.52 dB).
-* Synthesis with timing (the flow's synthesis and floorplan, slow corner,
-  ideal clock, no layout): worst setup slack +3.57 ns
-  (`u_qual.u_m4.p_o` to `u_qual.sn_q`, the noise-sum accumulate), then
-  +3.66 ns (`u_est.item3_q` to `u_est.co_re4_q`, alignment and C_O),
-  +4.90 ns in the divider, +5.38 ns from the macro's output; fast corner
-  +7.35 ns; hold before repair -0.50 ns at the macro's inputs. 41,307
-  cells, about 503,700 um2 of standard cells and the 150,102 um2 macro.
+* Synthesis with timing (the flow's synthesis and floorplan with the
+  port delays of *Timing constraints*, ideal clock, no layout): worst
+  setup slack +3.17 ns at the slow corner, at the outputs (`tbl_count_o`
+  and the other flops' pins, against their 0.3 T); register to register
+  +3.51 ns (`u_qual.u_m4.p_o` to `u_qual.sn_q`, the noise-sum
+  accumulate); fast corner +3.36 ns; hold before repair -0.94 ns (slow)
+  and -0.50 ns (fast, the macro's data inputs). 40,457 cells, about
+  487,100 um2 of standard cells and the 150,102 um2 macro.
 
 The whole test command from a clean clone through `.ci/run` (empty HOME),
 on 8 cores beside a layout run: lint and elab passed for all four blocks,
@@ -459,6 +507,38 @@ and checks not run:
   independent review's fault probes found both equivalent). No layout,
   coverage, proofs or mutants yet (they join at the block's release); the
   macro's enable pins come through one gate each, not straight from flops.
+* chan_est, clears and the table: with a complete table, a clear taken
+  in a one-copy estimate's opening clock masks every bin of that
+  estimate and raises no flag (the incomplete bit follows
+  `tbl_complete_o` before the clear, and the frame starts only at the end
+  of that clock, so no ldframe); only the masks and `tbl_complete_o` show
+  it. `ce_top_clear` takes the sweep pointer of its expected window from
+  the model's loader, not from the bench, and its arithmetic from the
+  model's functions; its control "clear before the opening" cannot be
+  told from "every bin masked" at the ports. The bench's
+  `wait_ld_idle` returns when the last transfer is taken, before its
+  entry is written (`ce_top_clear` waits for it; the older tests do not).
+  The ce_top bench's C++ grew to about 14 MB and now compiles at -O1.
+* chan_est's NMSE target: the ideal NMSE moves with the taps' gain over
+  the active bins (-1.9 to +0.9 dB by the generator's tap rule, *Targets*),
+  which the 2.1 dB margin list does not include; a frame at -1.9 dB
+  leaves about 0.2 dB before the spread.
+* fft_framer's bit-true block model takes s0 = 65,535 for a pulse before
+  any sample since reset, where the RTL and the clock-level model take 0
+  (*Interface*); payload windows from payload 2 on would be framed one
+  sample apart. No test sends such a pulse.
+* volley_sync's symbol period is fine_lag + cp_len, fft_framer's 512 +
+  cp_len: they agree only at fine_lag = 512, which no configuration check
+  enforces; volley_sync accepts cp_len up to 511, fft_framer up to 487 at
+  its default back-off. No top-level test holds `arm_i` high through a
+  reset (the unit bench of the synchronizer does), and none checks
+  `clip_o` before the first arm.
+* Port hold: the inputs of minimum delay 0 (asynchronous, quasi-static,
+  `rst_n`) are met with delay cells (2,271 in volley_sync, 537 in
+  agc_loop); in volley_sync they sit in the path from `thresh_i` to the
+  threshold product, now the worst setup path (+1.02 ns). A minimum of 0
+  is the assumption where the source is not known; an integrator who
+  knows it can raise it.
 * bpsk_demap and pre_gen, the last two companions of the receive chain,
   are not built.
 * Repeated code (`duplicates`): the four SRAM behavioral models in
