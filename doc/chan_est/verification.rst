@@ -142,12 +142,14 @@ ce_top_rate         240 windows back to back at one value a clock, the framer's 
                     pace of one window per 4,662 clocks, a replay; latencies
 ce_top_random       three seeds of random tables, settings, frames, gaps, stalls    0.8 s
                     and resets
-ce_top_clear        two seeds, nine estimates each: a clear 1 and 200 clocks after  1.2 s
-                    a two-copy estimate's opening (the second with gaps in the
-                    stream), during a one-copy estimate and a replay, after
+ce_top_clear        two seeds, eleven estimates each: a clear 1 and 200 clocks      1.2 s
+                    after a two-copy estimate's opening (the second with gaps in
+                    the stream), during a one-copy estimate and a replay, after
                     reference 1's last bin while a consumer stall holds bins 510
-                    and 511; controls in the opening clock (every bin masked) and
-                    before it; the next estimate from the cleared table; a frame
+                    and 511; a clear in the opening clock of a two-copy, a
+                    one-copy estimate and a replay, bin 0 loaded (every bin
+                    masked, bin 0 included), and one before the opening; the next
+                    estimate from the cleared table; a frame
                     after a reset that cut an estimate with a clear. Each estimate
                     window and quality strobe also against one computed from the
                     table standing after the opening clock: 400 unmasked bins and

@@ -24,7 +24,7 @@ module ce_seq
     input  logic     [1:0] ref_windows_i,
     input  logic           adv_i,
     // verilator lint_off UNUSEDSIGNAL
-    // The table count is for the ports; the sequencer needs completeness only.
+    // The table count is for the ports; the sequencer reads the rest of the status.
     input  TBL_T           tbl_i,
     // verilator lint_on UNUSEDSIGNAL
     input  RAM_REQ_T       ld_req_i,       // the loader's pending request

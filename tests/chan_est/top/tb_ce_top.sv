@@ -21,7 +21,7 @@ module tb_ce_top
   localparam int REPLAY_HOLD = 512;  // the framer held back by one replay, at most
   localparam longint CLEAR_MAX_CLOCKS = 64'd1_000_000;  // the clear test's watchdog
   localparam int CLEAR_STALL_CLKS = 200;  // consumer stall over an estimate's last bins
-  localparam int CLEAR_CASES = 10;  // nine estimates checked, one cut by a reset
+  localparam int CLEAR_CASES = 12;  // eleven estimates checked, one cut by a reset
   localparam int CLEAR_GAP_PCT = 10;  // idle clocks in the stream, one case
 
   // ---------------------------------------------------------------- signals
@@ -851,20 +851,26 @@ module tb_ce_top
   // every clock as in every test, and each estimate window against the one expected from
   // the table standing after its opening clock (ce_tb_pkg::clear_check).
 
-  // Clocks until a condition holds, at most limit (one place that runs the clocks): 0
-  // none, 1 the stream source idle, 2 the case's clear taken, 3 no quality strobe due, 4
-  // the table complete and the load port ready.
-  function automatic bit clear_met(input int cond);
+  // Clocks until a condition holds, at most limit (one place that runs the clocks).
+  typedef enum int {
+    UNTIL_NONE,        // the whole limit
+    UNTIL_SRC_IDLE,    // the stream source idle
+    UNTIL_CLEAR,       // the case's clear taken
+    UNTIL_NO_Q_DUE,    // no quality strobe due
+    UNTIL_TABLE_READY  // the table complete and the load port ready
+  } until_e;
+
+  function automatic bit clear_met(input until_e cond);
     case (cond)
-      1: return src.idle();
-      2: return clc.clear_clock >= 0;
-      3: return !clc.q_due;
-      4: return tbl_complete === 1'b1 && ld_ready === 1'b1;
+      UNTIL_SRC_IDLE: return src.idle();
+      UNTIL_CLEAR: return clc.clear_clock >= 0;
+      UNTIL_NO_Q_DUE: return !clc.q_due;
+      UNTIL_TABLE_READY: return tbl_complete === 1'b1 && ld_ready === 1'b1;
       default: return 1'b0;
     endcase
   endfunction
 
-  task automatic clear_run(input int cond, input int limit);
+  task automatic clear_run(input until_e cond, input int limit);
     int waited = 0;
     while (waited < limit && !clear_met(
         cond
@@ -874,23 +880,28 @@ module tb_ce_top
     end
   endtask
 
-  // A clear, then a full table of kind 0 (400 non-zero bins of 512), complete.
-  task automatic clear_load();
+  // A clear, then a full table of kind 0 (400 non-zero bins of 512), complete; with
+  // bin0, bin 0 (unused in kind 0) loaded too, so that its mask can be seen.
+  task automatic clear_load(input bit bin0);
     int ta[N];
     int tb[N];
     gen_table(0, ta, tb);
+    if (bin0) begin
+      ta[0] = cem_rng_range(1000, 20000);
+      tb[0] = cem_rng_range(-20000, 20000);
+    end
     push_clear();
     push_table(ta, tb, 1'b1);
     wait_ld_idle();
     // the last transfer is taken, its entry written LD_CLKS later
-    clear_run(4, 2 * CEM_LD_CLKS);
+    clear_run(UNTIL_TABLE_READY, 2 * CEM_LD_CLKS);
     if (tbl_complete !== 1'b1) fail("the table not complete after its load");
     clc.load_done(ta, tb);
   endtask
 
   // One case: the table loaded, the frame's windows sent, the clear offered where the case
-  // puts it, the estimate checked. Case 7 ends in a reset that cuts its estimate; 8 is a
-  // frame after it.
+  // puts it, the estimate checked. Case 8 ends in a reset that cuts its estimate; 9 is a
+  // frame after it. Cases 0, 10 and 11 (a clear in the opening clock) load bin 0 too.
   task automatic clear_case(input string name, input int c);
     string label;
     int op = OP_EST2;
@@ -961,11 +972,29 @@ module tb_ce_top
         offset = cem_rng_range(2, 100);
         reset_cut = 1'b1;
       end
+      10: begin
+        label = "one-copy (EST1), clear in the opening clock";
+        op = OP_EST1;
+        nref = 1;
+        offset = 0;
+        with_ref0 = 1'b0;
+        with_payload = 1'b1;
+        expect_bins = EXPECT_ALL_MASKED;
+      end
+      11: begin
+        label = "replay (EST1R), clear in the opening clock";
+        op = OP_EST1R;
+        open_kind = 1'b1;
+        offset = 0;
+        with_ref1 = 1'b0;
+        with_payload = 1'b1;
+        expect_bins = EXPECT_ALL_MASKED;
+      end
       default: begin
         label = "two-copy after the reset";
       end
     endcase
-    if (reload) clear_load();
+    if (reload) clear_load(c == 0 || c == 10 || c == 11);
     src.burst   = !gaps;
     src.gap_pct = gaps ? CLEAR_GAP_PCT : 0;
     clc.refs(e0, e1);
@@ -975,9 +1004,9 @@ module tb_ce_top
     if (clear_before) begin
       // the clear in the clock after reference 0's last bin is taken, reference 1 some
       // clocks later: the sweep under way at the opening
-      clear_run(1, 10_000);
+      clear_run(UNTIL_SRC_IDLE, 10_000);
       clc.clear_at = clock_count;
-      clear_run(0, cem_rng_range(20, 300));
+      clear_run(UNTIL_NONE, cem_rng_range(20, 300));
     end
     if (with_ref1) push_window(1'b0, 1, clc.e1, clc.x1_i, clc.x1_q);
     if (with_payload) begin
@@ -989,9 +1018,9 @@ module tb_ce_top
       push_window(1'b1, 1, cem_rng_range(0, 18), vi, vq);
     end
     if (reset_cut) begin
-      clear_run(2, 10_000);
+      clear_run(UNTIL_CLEAR, 10_000);
       if (clc.clear_clock < 0) fail("the clear before the reset was never taken");
-      clear_run(0, cem_rng_range(50, 300));
+      clear_run(UNTIL_NONE, cem_rng_range(50, 300));
       reset_block(2);
       clc.reset_state();
       $display(
@@ -1000,7 +1029,7 @@ module tb_ce_top
     end
     wait_idle();
     if (!reset_cut) begin
-      clear_run(3, 64);
+      clear_run(UNTIL_NO_Q_DUE, 64);
       clc.finish(name, label);
       clear_cases++;
       if (clear_before && (clc.sweeping == 0 || clc.sweep_ptr == 0))

@@ -219,11 +219,19 @@ counted (header byte 31, format 0x02); the fine energy condition is
   macro output net at 0.076 pF against A_DOUT's limit of 0.064 pF, which
   the summary failed; `flow/config.mk` now repairs 20 % inside the
   capacitance limits (CAP_MARGIN).
-* `make gl`: on that routed netlist (15,618 cells and the macro), reset from
+* `make gl`: on that routed netlist (15,787 cells and the macro), reset from
   X in Icarus passed (every output known and at its reset value through
   reset, arm, a stream and a second reset), and top_e2e on the netlist
   flattened with the cells' Liberty functions passed (11 frames, every
-  byte and event clock against the model); 189 s.
+  byte and event clock against the model), about 2 minutes with the
+  builds. The reset check first failed on this netlist (the detector's state unknown from the stream's
+  first result on): under Icarus' zero-delay cell models a flop on a
+  shallow branch of the clock tree changed its Q before a flop on a
+  deeper branch sampled it, a race of the simulation that the earlier
+  layout's buffering happened to avoid. The check now runs on a copy of
+  the PDK's cell models made in the build folder with a 10 ps clock-to-Q
+  on every flop and latch (`tests/gl/gl.mk`); with it the same netlist
+  passes, and so does the first run's.
 
 ### fft_framer
 
@@ -361,10 +369,12 @@ repair, a clear one clock after the opening left 1 of 400 bins).
   `_stall`, `_reset`, `_load`, `_rate` (122,880 values in 122,880
   clocks), `_random`, `_clear` (a clear 1 and about 200 clocks after a
   two-copy estimate's opening, during a one-copy estimate and a replay,
-  while a consumer stall holds an estimate's last bins, with a clear in
-  the opening clock and one before it as controls; each estimate also
-  against one computed from the table standing after its opening: 400 of
-  400 bins where the clear came later; the unrepaired RTL fails it);
+  while a consumer stall holds an estimate's last bins; a clear in the
+  opening clock of each kind of estimate, with bin 0 loaded, and one
+  before the opening; each estimate also against one computed from the
+  table standing after its opening: 400 of 400 bins where the clear came
+  later, none where it came in or before the opening clock; a design that
+  reads the live sweep state for every bin fails it);
   `ce_joint_a`, `ce_joint_b` (volley_sync ->
   fft_framer -> chan_est, 50 frames at 30 dB with taps and offsets up to
   +-3.5 spacings: the first four payload symbols equalized by chan_est's
@@ -382,15 +392,18 @@ repair, a clear one clock after the opening left 1 of 400 bins).
   487,100 um2 of standard cells and the 150,102 um2 macro.
 
 The whole test command from a clean clone through `.ci/run` (empty HOME),
-on 8 cores beside a layout run: lint and elab passed for all four blocks,
-`test: 99 passed, 0 failed` with no known issue failing, `coverage
-volley_sync: 10 modules passed, 0 failed; cover points: 38 hit, 0
-missed`, `formal: 30 proved, 0 failed` (volley_sync 15, agc_loop 8,
-fft_framer 7), `mutants volley_sync: 23 killed, 6 equivalent, 0
+on 8 cores beside another bench build: lint and elab passed for all four
+blocks, `test: 100 passed, 0 failed` with no known issue failing,
+`coverage volley_sync: 10 modules passed, 0 failed; cover points: 38
+hit, 0 missed`, `formal: 30 proved, 0 failed` (volley_sync 15, agc_loop
+8, fft_framer 7), `mutants volley_sync: 23 killed, 6 equivalent, 0
 survived, 1 waived, 0 errors of 30`. Times (wall / CPU, seconds): lint
-7 / 7, test 1,296 / 6,786, elab 3 / 2, coverage 2 / 1 (it merges the
-test runs' data), formal 93 / 387, mutants 285 / 1,172; in all 1,686 s
-(28 min) of wall and 8,355 s of CPU.
+7 / 6, test 1,017 / 6,656, elab 3 / 2, coverage 2 / 1 (it merges the
+test runs' data), formal 98 / 385, mutants 247 / 1,433; in all 1,374 s
+(23 min) of wall and 8,483 s of CPU. That run preceded the last change to
+`ce_top_clear` (its opening-clock cases for one-copy estimates and
+replays, and bin 0 loaded), which was run after it with the other
+`ce_top` tests.
 
 ## Known issues
 
@@ -418,6 +431,9 @@ and checks not run:
   and "transient without det_o" are judged from signal levels.
 * `make gl` checks a missing reset only where it reaches a pin; top_e2e
   on the netlist is two-state and untimed, and checks the pins only. The
+  reset check runs the cells with no delay but a 10 ps clock-to-Q on
+  flops and latches, so that the clock tree's buffers cannot race the
+  data; it says nothing of real hold timing, which is STA's. The
   companions' reset check (`tests/gl/tb_gl_reset_pins.sv`) requires every
   output known through reset and after it, not each output's reset value,
   and does not look at the macro pins. The pnr summary reports fanout
@@ -445,13 +461,13 @@ and checks not run:
   and mutant copies, and benches whose build costs far more than their
   runs compile at -O1: on the tree before chan_est and agc_loop's release
   tests this cut the whole command from about 8,800 s of CPU to 6,040 s,
-  with the same results. This tree's command took 8,355 s of CPU
-  (`.ci/run`, above; the machine was shared with a layout, which
+  with the same results. This tree's command took 8,483 s of CPU
+  (`.ci/run`, above; the machine was shared with another build, which
   inflates CPU figures), most of the rise from agc_loop's release tests
   (the 10^6-sample steady runs and the limit-cycle sweeps on noise and
   tone) and chan_est's benches. On 2 cores that needs at least 70
   minutes: the hour on 2 cores is not met; the half hour on 8 cores is
-  (28 minutes). No run pinned to 2 cores was made. Registering
+  (23 minutes). No run pinned to 2 cores was made. Registering
   fft_framer's and agc_loop's coverage and mutants will add an estimated
   3,000 to 4,000 s more.
 * fft_framer's release checks are incomplete: coverage (cover modules and
@@ -515,7 +531,11 @@ and checks not run:
   it. `ce_top_clear` takes the sweep pointer of its expected window from
   the model's loader, not from the bench, and its arithmetic from the
   model's functions; its control "clear before the opening" cannot be
-  told from "every bin masked" at the ports. The bench's
+  told from "every bin masked" at the ports. No case takes the clear in
+  the clock that issues bin 511, or opens an estimate in the clock after
+  a pass ends (read in the RTL, not run). A fault that held the sweep state
+  for two-copy openings only passes `ce_top_clear` and fails
+  `ce_top_errors`, `_stall` and `_reset` (run on a copy). The bench's
   `wait_ld_idle` returns when the last transfer is taken, before its
   entry is written (`ce_top_clear` waits for it; the older tests do not).
   The ce_top bench's C++ grew to about 14 MB and now compiles at -O1.
@@ -544,8 +564,9 @@ and checks not run:
 * Repeated code (`duplicates`): the four SRAM behavioral models in
   `rtl/sim/` differ only in their widths; the companions' front ends,
   ring and RAM wrappers, output stages (ff_out, ce_out), PRNGs
-  (`ffm_prng.c`, `cem_prng.c`, `vsm_prng.c`) and power grids
-  (`flow/*/pdn.tcl`) repeat volley_sync's or each other's so that each
+  (`ffm_prng.c`, `cem_prng.c`, `vsm_prng.c`) power grids
+  (`flow/*/pdn.tcl`) and the port-delay header of the constraints
+  (`flow/constraint.sdc`, `flow/*/constraint.sdc`) repeat volley_sync's or each other's so that each
   block stands alone; the AGC, FFT and channel-estimator benches repeat
   driver, scoreboard and joint-bench code between their unit, top and
   joint benches, and the engine's proof harness repeats its window-sum
