@@ -210,27 +210,124 @@ power sigma^2 per bin), ``E[Re(X1 X0*)] = |S|^2`` and ``E|D|^2 = 2 sigma^2``:
 all in units of the aligned mantissas squared; a level adds
 Ec * 20 log10(2) dB for the exponent.
 
-The framer's own errors that differ between the two copies enter D
-like noise, with a power proportional to the signal: its rotator
-steps the phase in 512 steps a cycle and the two copies, 512 samples
-apart, meet the steps at different fractions (a uniform phase error
-of +-pi/512: ``(pi/512)^2 / 3 = 1.25e-5`` of the power per copy, spread
-over 512 bins against a signal in 400, twice in D: 1.96e-5 of
-``|S|^2`` per bin on average over offsets), and its transform rounding
-adds about 0.3e-5 at the model's levels. So ``E[SN] = 2 n sigma^2 +
-c SX`` with c near 2.3e-5, which alone puts the SNR estimate 0.6 dB
-low at 40 dB. The block subtracts that part, with c = 2^-15
-(3.05e-5, a power of two near the analysis; the first joint runs
-measured the uncorrected estimate 0.79 dB low on average at 40 dB and
-0.27 dB at 35 dB, which is c = 3.2e-5; the share varies with the offset,
-section *Targets*):
+The framer's share of D
+-----------------------
+
+Besides the noise, D holds what the framer does differently to the two
+copies. Its rotator rounds the phase to one of 512 steps a cycle,
+``k = ((phi + 2^15) >> 16) mod 512`` with phi in 2^-25 cycles
+(fft_framer, section *Bit-true arithmetic*). Copy 1 lies 512 samples
+after copy 0, so its phase is copy 0's less ``512 cfo``, that is
+``cfo / 128`` steps on; only the fraction of a step matters:
 
 .. code-block:: text
 
-   SN_c = max(0, SN - (SX >> 15))     if SX > 0
-   SN_c = SN                          otherwise
+   f = cfo mod 128                 0 .. 127, the low 7 bits of cfo
+   u = f / 128                     the step fraction between the copies
 
-and uses SN_c wherever the noise enters the outputs below.
+Sample by sample, copy 1's rounding error is copy 0's with the phase
+moved by u steps: the two differ by -u steps where no rounding
+boundary lies between the two phases and by 1 - u steps where one
+does, in the fractions 1 - u and u of the samples while the phase
+sweeps the steps evenly. The mean square difference is u (1 - u)
+steps^2, step = 2 pi / 512. The error term of D, the signal times j
+times that difference, spreads evenly over the 512 bins while the
+signal fills the 400 bins of element C (+-1 .. +-200, the receive
+chain's reference), so SN sums 400/512 of it:
+
+.. code-block:: text
+
+   E[SN] = 2 n sigma^2 + c(u) SX
+   c(u)  = (400/512) (2 pi/512)^2 u (1 - u)  =  1.177e-4 u (1 - u)       0 .. 2.94e-5
+
+With ``h = f (128 - f) = 16384 u (1 - u)``, 0 .. 4096, this is
+``c = 7.18e-9 h``; the block takes 2^-27 = 7.45e-9 (3.8 % more, a
+shift; at the largest share the excess is 1.1e-6 of SX, 0.03 dB at
+41 dB), with h of the frame's offset (below, near a whole spacing
+from a table):
+
+.. code-block:: text
+
+   t    = SX >> 14                                0 .. 2^27 - 1 for SX > 0
+   SN_c = max(0, SN - ((t * h) >> 13))            if SX > 0
+   SN_c = SN                                      otherwise
+
+and uses SN_c wherever the noise enters the outputs below. Uncorrected,
+the share reads the estimate up to about 1 dB low at 41 dB; a constant in
+its place cannot fit every offset (it spans a factor of ten between
+frames, section *Targets*). With no offset taken (no pulse since
+reset, or ``cfo_valid_i`` low at the pulse) h = 0 and nothing is
+subtracted.
+
+Near a whole spacing the phase sweeps less than three rotator steps in
+a window, and the rounding errors of the two copies no longer mix: for
+an offset within 32 cfo LSB of a whole spacing they differ by the same
+u steps in every sample (a common phase between the copies, all of it
+inside the signal's bins), and further out in long runs that depend on
+where the window starts. There u (1 - u) does not describe the share,
+and h, up to 6,274, comes from a table of the share computed from the
+rotator's own rounding:
+
+.. code-block:: text
+
+   m = cfo mod 2^16, taken in -32768 .. 32767      the offset's fraction of a spacing
+   h = HW[|m| >> 2]                                if |m| < 352 (0.0054 spacings)
+     = f (128 - f)                                 otherwise
+
+HW[i] is c(m) of the definition below, halfway between its largest and
+its smallest value over m = 4i .. 4i + 3, times 2^27, rounded: the
+share of D over the active bins for a signal flat over element C's
+bins, with copy 0 starting at sample d0 = -1032, that is -(1024 + b)
+for fft_framer's default back-off b = 8 (fft_framer, section
+*Bit-true arithmetic*, derotation phase):
+
+.. code-block:: text
+
+   e(d) = (((-m d + 2^15) mod 2^16) - 2^15) / 2^16             rounding error of sample d, steps
+   g(n) = exp(j 2 pi (e(d0 + 512 + n) - e(d0 + n)) / 512) - 1   n = 0 .. 511
+   G_q  = (1/512) sum_n g(n) exp(-j 2 pi q n / 512)
+   c(m) = (1/400) sum over k and l in A of |G_((k - l) mod 512)|^2      A = element C's bins
+
+.. code-block:: text
+
+   HW[ 0..10]      6    40   114   228   381   573   805  1076  2304  4227  5405
+   HW[11..21]   6043  6274  6195  5887  5412  4825  4367  4075  3929  3914  4011
+   HW[22..32]   4214  4524  4402  3916  3368  2806  2219  1618   996   363   220
+   HW[33..43]    767  1256  1716  2105  2459  2781  3089  3644  4238  4695  5012
+   HW[44..54]   5201  5270  5241  5110  4917  4746  4600  4479  4378  4306  4263
+   HW[55..65]   4219  3924  3535  3090  2587  2075  1547   925   350   212   766
+   HW[66..76]   1302  1756  2195  2577  2944  3314  3772  4233  4576  4830  5004
+   HW[77..87]   5099  5111  5027  4918  4805  4700  4581  4470  4359  4248  4099
+
+The listed values are the table (HW[37] lies 1.5e-4 of a unit from a
+rounding tie, so another way of computing c may round it otherwise).
+c(-m) equals c(m) within 1.5e-7, and for m under 32 it is
+(2 pi/512)^2 (m/128)^2, the common phase. Within each cell of four m
+the table stays within 6.6e-6 of c (largest on the rise at m = 32 .. 35,
+where the runs begin); a back-off of 0 or 16 instead of 8 moves c by
+1.2e-6 at most, one of 64 by 8.4e-6. Away from whole spacings
+f (128 - f) is c's limit for a phase that sweeps the steps evenly; the
+largest departures left lie in narrow bands near other simple fractions
+of a spacing, up to 1.4e-5 of SX within 40 cfo LSB of half a spacing
+(section *Targets*).
+
+Which offset. The block takes the frame's offset from the framer's own
+inputs, as the framer does: at a pulse (``sym_start_i`` high with
+``enable_i`` high) the offset is ``cfo_i`` if ``cfo_valid_i`` is high,
+else 0. A reference window 0 takes h of the latest pulse when it opens
+(0 if there was none since reset), and a two-copy estimate uses the h
+of its reference window 0. That is the pulse that framed both copies:
+a later pulse abandons the framer's reference window 1 unless that
+window has begun to unload, and it can begin only after reference
+window 0 has opened here (its 512 values have left the framer by then
+but for the few in flight). The clocks are in section *Schedule*.
+
+What the correction leaves out, each measured in section *Targets*:
+offsets whose phase step per sample is close to a simple fraction of a
+table step (the errors then do not sweep the steps evenly within a
+window), the framer's transform rounding, and the input's own
+impairments (the ADC's rounding and clipping), which differ between the
+copies like noise.
 
 Leading-one log converter
 -------------------------
@@ -281,8 +378,8 @@ Signed 13 bits, 1/16 dB, levels in dB re one unit of the framer's bin
    q_bins   = n
 
 (48 = round(160 log10 2): the factor 2 of SN = 2 n sigma^2.)
-The converter takes SX in the clock after the last sum, SN_c in the
-next and n in the one after (section *Schedule*). Every
+The converter takes SX in the clock after the last sum, n in the
+next and SN_c in the one after (section *Schedule*). Every
 value lies inside the 13-bit range (the largest, q_signal, is at most
 2023 + 1734 < 4095). The quality is computed for two-copy estimates
 only; a single-reference estimate has no D and leaves the quality

@@ -48,9 +48,12 @@ free (section *Schedule*).
                  |               |  replay       ce_est: align, C_O, D, 4 multipliers,|
    ref_windows_i>|               |  events            Ĥ = C_O x R, rounding           |
                  |               |                    |  \                            |
-   ld_*  ------->| ce_load ------+--(squares)---> ce_qual: 4 multipliers, sums,       |
-                 |  ce_div (radix 2, non-restoring)   |   ce_log (1/16 dB)            |
-                 |  sweep, table count, fmin          v                               |
+   ld_*  ------->| ce_load ------+--(squares)---> ce_qual: 5 multipliers, sums,       |
+                 |  ce_div (radix 2, non-restoring)   |   correction, ce_log (1/16 dB)|
+                 |  sweep, table count, fmin          |        ^                      |
+   sym_start_i,  |                                    |        | frame h              |
+   cfo_i, ... -->| ce_ofs: pending and frame h -------|--------+  (store_open: ce_seq)|
+                 |                                    v                               |
    clr_i ------->| ce_out: skid, advance, flags, counts, busy                         |
                  +--------------------------------------------------------------------+
                       out_* (estimate, payload windows), q_*, flags, counts, ld_ready_o

@@ -27,6 +27,13 @@ in_exp_i            5      in   sync          --     block exponent of the windo
 ref_windows_i       2      in   quasi-static  --     reference windows the framer sends per
                                                      frame: 0, 1, 2 (3 acts as 2); read when a
                                                      window opens (section *Errors*)
+sym_start_i         1      in   sync          --     the framer's pulse (volley_sync's
+                                                     sym_start_o): takes the frame's offset
+cfo_i               20     in   sync          --     the framer's offset estimate (volley_sync's
+                                                     cfo_o), signed, 2^-25 cycles per sample
+cfo_valid_i         1      in   sync          --     the framer's cfo_valid_i: low, offset 0
+enable_i            1      in   quasi-static  --     the framer's enable_i, read with
+                                                     sym_start_i: low, the pulse is ignored
 ld_valid_i          1      in   sync          --     load transfer valid
 ld_ready_o          1      out  sync          0      the load port takes the transfer
 ld_clear_i          1      in   sync          --     with ld_valid_i: the transfer is a clear
@@ -152,6 +159,12 @@ Integration requirements
   ``out_ready_i``, and the data fields).
 * ``ref_windows_i`` has the value of the framer's ``ref_windows_i``
   and is stable whenever a window's first value can arrive.
+* ``sym_start_i``, ``cfo_i``, ``cfo_valid_i`` and ``enable_i`` are the
+  nets of the framer's inputs of the same names: the block takes each
+  frame's offset as the framer does, for the SNR estimate's correction
+  (section *Bit-true arithmetic*, the framer's share of D). With
+  ``sym_start_i`` tied low nothing is subtracted, which suits copies
+  that have not been through the framer's rotator.
 * The load port follows valid/ready; ``ld_clear_i``, ``ld_bin_i``,
   ``ld_i_i``, ``ld_q_i`` are held with ``ld_valid_i`` until the transfer
   is taken.

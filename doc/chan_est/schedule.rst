@@ -158,8 +158,8 @@ no value              --                  every clock
 Multipliers
 -----------
 
-Eight signed multipliers (``ce_mul``), operand registers in S4, product
-registers in S5, each used at most once per clock:
+Nine signed multipliers (``ce_mul``); M0 .. M7 with operand registers
+in S4 and product registers in S5, each used at most once per clock:
 
 =====  ==============  ==============  =============================================
 name   unit            operands        products of
@@ -172,7 +172,13 @@ M4     ce_qual         17 x 17         D.re^2 (EST2 items), or a^2 of the loader
 M5     ce_qual         17 x 17         D.im^2 (EST2 items), or b^2 of the loader
 M6     ce_qual         16 x 16         X1a.re x X0a.re (EST2 items)
 M7     ce_qual         16 x 16         X1a.im x X0a.im (EST2 items)
+M8     ce_qual         28 x 14         (SX >> 14) x h, once per two-copy estimate
+                                       (clock A + 1 of the quality sequence)
 =====  ==============  ==============  =============================================
+
+M8 is outside the stream stages: its operands are the SX sum and the
+estimate's h, both registers, and its product register loads in one
+clock of the quality sequence, stalled or not.
 
 The loader's squares (``|C_R,k|^2 = a^2 + b^2``) enter M4 and M5 at the
 end of a clock with adv high in which S3 holds no EST2 item; they are in
@@ -254,18 +260,45 @@ in clocks the stream's stall does not touch:
 =====  ===============================================================
 clock  quality unit
 =====  ===============================================================
-A + 1  SX into the log converter's first stage (ce_log)
-A + 2  SN_c (SN less SX >> 15, section *Bit-true arithmetic*) into
-       the first stage
-A + 3  n into the first stage; LG(SX) registered
-A + 4  LG(SN) registered
-A + 5  LG(n) registered; the outputs formed and registered
+A + 1  SX into the log converter's first stage (ce_log); M8 forms
+       (SX >> 14) x h
+A + 2  n into the first stage; SN_c formed from SN and M8's product
+       (section *Bit-true arithmetic*) and registered
+A + 3  SN_c into the first stage; LG(SX) registered
+A + 4  LG(n) registered
+A + 5  LG(SN_c) from the converter; the outputs formed and registered
 A + 6  ``q_valid_o`` high, ``q_*`` hold the new values (Q_LAT = 6)
 =====  ===============================================================
 
-The sums restart with the first bin of each two-copy estimate; the
-next such estimate is at least 1,024 values later, so the sequence
-never overlaps itself.
+n goes through the converter before SN_c so that the product and the
+subtraction each have a clock of their own. The sums restart with the
+first bin of each two-copy estimate; the next such estimate is at
+least 1,024 values later, so the sequence never overlaps itself.
+
+Frame offset
+------------
+
+The h of the correction (section *Bit-true arithmetic*, the framer's
+share of D) passes three registers; the first two are 0 after reset,
+the third is always loaded before it is read:
+
+==========  ===========================================================
+register    loaded at the end of
+==========  ===========================================================
+pending h   a clock with ``sym_start_i`` and ``enable_i`` high (ce_ofs):
+            h of ``cfo_i`` if ``cfo_valid_i`` is high, else 0
+frame h     the clock in which a reference window 0 opens (op STORE,
+            ce_ofs): the pending h standing in that clock, so a pulse in
+            the opening clock itself counts for the next opening
+estimate h  the clock with adv high in which a two-copy estimate's first
+            bin enters the sums (ce_qual, with the common exponent): the
+            frame h
+==========  ===========================================================
+
+The frame h cannot change between its reference window 0's opening and
+the estimate's first bin in S5: no other window opens meanwhile. The
+estimate h is held through the quality sequence, while the next
+frame's reference window 0 may already have opened.
 
 Throughput and latency
 ----------------------

@@ -96,24 +96,40 @@ these error terms:
 * conversion: at most 0.18 dB;
 * spread over 400 bins: SN is a sum of 800 squared Gaussians,
   0.22 dB standard deviation; SX adds 0.07 dB at 10 dB and less above;
-* bias from what differs between the two copies besides the noise:
-  the framer's rotator error and transform rounding, about 2.3e-5 of
-  the signal in D on average by the analysis of section *Bit-true
-  arithmetic*, would read the estimate 0.6 dB low at 40 dB (0.79 dB was
-  measured before the correction, ``make test-ce_acc_snr``); the block
-  subtracts 2^-15 SX from SN. The framer's share depends on the offset
-  (the fraction of a table step between the copies): the model puts the
-  floor of 2 SX / SN on noise-free frames at 48.3 to 54.5 dB, that is
-  0.7e-5 to 3.0e-5 of the signal, so after the correction the estimate
-  at 40 dB reads from about 0 to +0.7 dB off before the spread, at 35 dB
-  within +0.2 dB, and at 30 dB and below the correction is under
-  0.1 dB.
+* the framer's share of D. On noise-free frames 2 SX / SN lies between
+  46.6 and 62.2 dB (``make test-ce_model_truth``: 240 frames over the
+  offset range, 32 of them within 0.01 spacings of a multiple of 1/4
+  spacing, 150 to 400 LSB rms per component), a share that moves with
+  the offset as section *Bit-true arithmetic* derives; uncorrected it
+  reads the estimate up to 1.05 dB low at 41 dB. After the correction
+  the residue r = (SN - the correction) / SX lies between -5.2e-6 and
+  +1.33e-5 on those frames, within 1.07e-5 further than 0.011 spacings
+  from a multiple of 1/4 spacing; 16 frames 40 to 60 cfo LSB from a
+  whole spacing at 150 LSB rms with four taps (where u (1 - u) alone
+  left 2.6e-5) give +3.5e-6 to +1.27e-5, and 16 frames 8 to 40 cfo LSB
+  from half a spacing -1.26e-5 to -3.1e-6 (same test, which fails above
+  1.6e-5). At SNR_bin = 41 dB, 2 SX / SN_c moves by
+  10 log10(1 + r x 12,600 / 2), so by at most 0.35 dB low and 0.36 dB
+  high; at 35 dB by a third of that. Most of the positive residue is
+  the ADC's rounding, below;
+* the ADC's rounding, which the truth leaves out: 1/12 LSB^2 per
+  component and copy, about 0.13 / rms^2 of SX in SN, 5.8e-6 at 150 LSB
+  rms: 0.15 dB low at 41 dB, 0.05 dB at 35 dB.
 
-Above the target's range the framer's floor (48 to 55 dB) limits any
-estimate from two copies: there SN_c is a small difference of two sums
-and the estimate scatters; where SN_c reaches 0, ``q_snr_o`` reads
-+4095 (no noise measurable). Input without the framer's errors (a bench
-that writes identical copies plus noise) is over-corrected the same
-way above about 45 dB.
+The target holds for input that the ADC does not clip in the two
+reference copies. Clipping differs between the copies (the offset
+turns the peaks), reads as noise and takes the estimate low: of 32
+noise-free frames at 480 to 500 LSB rms, 2 clip in the reference
+copies, with 2 SX / SN of 45.3 and 47.9 dB and a residue up to 4.1e-5
+(``make test-ce_model_truth``). In the model's frames element C stays
+inside 12 bits up to 400 LSB rms per component (at most 1,603 LSB in
+the 240 frames).
+
+Above the target's range the residue limits any estimate from two
+copies: there SN_c is a small difference of two sums and the estimate
+scatters; where SN_c reaches 0, ``q_snr_o`` reads +4095 (no noise
+measurable). Input without the framer's errors (a bench that writes
+identical copies plus noise) is corrected only if ``sym_start_i``
+brings an offset; with it low, h = 0 and nothing is subtracted.
 
 The test prints every frame's estimate and truth and its error.

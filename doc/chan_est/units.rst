@@ -24,7 +24,11 @@ ce_seq      window sequencer: frame state, window            head_i, pop_o, ref_
             openings and events, replay of a lone            tbl_i (TBL_T), ld_req_i, ld_gnt_o,
             reference window 0, stage S1 (the item and the   ram_req_o (RAM_REQ_T), item_o
             RAM request register) and the RAM port's         (ITEM_T), in_frame_o, ev_o (EV_T),
-            arbitration; the configuration check             busy_o
+            arbitration; the configuration check             busy_o, store_open_o (a reference
+                                                             window 0 opens in this clock)
+ce_ofs      frame offset: h of the step fraction between     sym_start_i, cfo_i, cfo_valid_i,
+            the copies, pending from the latest pulse and    enable_i, store_open_i; frame_h_o
+            per frame from a reference window 0's opening
 ce_ram      RAM wrapper of the 512 x 64 macro (one word,     req_i (RAM_REQ_T), adv_i; rsp_o
             {table half, copy half}, per bin); pins from     (RAM_RSP_T, the clock after a read)
             the request register
@@ -33,8 +37,9 @@ ce_est      estimator datapath S2 .. S6: the macro's word    adv_i, item_i, rsp_
             C_O and D, M0 .. M3 (C_O x q), rounding and      ce_qual), out_o (OUT_T), busy_o
             exponent of Ĥ, pass-through
 ce_qual     quality: M4 .. M7 (D^2, X1a X0a; M4, M5 also     adv_i, s3_*, sq_req_i (SQ_REQ_T),
-            take the loader's squares), the sums, the        sq_gnt_o, sq_rsp_o (SQ_RSP_T), the
-            conversion sequence, the outputs                 q_* ports
+            take the loader's squares), the sums, M8 and     sq_gnt_o, sq_rsp_o (SQ_RSP_T),
+            the correction, the conversion sequence, the     frame_h_i, the q_* ports
+            outputs
 ce_log      leading-one log converter, two registered        req_i (LG_REQ_T); rsp_o (LG_RSP_T)
             stages
 ce_mul      signed multiplier, product registered with a     en_i, a_i, b_i; p_o
@@ -125,6 +130,13 @@ LD_ZERO_CLKS        5       load transfer to the next (zero entry)
 Q_LAT               6       last accumulation to ``q_valid_o``
 LG_MANT_W           6       mantissa bits of the log converter
 DB_HALF_POWER       48      round(160 log10 2)
-SN_CORR_SHIFT       15      SN_c = SN - (SX >> 15), the framer's share of D
+CFO_W               20      offset input cfo_i, signed, 2^-25 cycles per sample
+OFS_F_W             7       step fraction f: the low bits of cfo
+OFS_H_W             13      h, 0 .. 6,274
+OFS_NEAR_LIM        352     |m| below it: h from the table HW (near a whole spacing)
+OFS_NEAR_N          88      entries of HW, one per four m
+HW_NEAR             (table) HW of *Bit-true arithmetic*, the framer's share of D
+CORR_PRE_SHIFT      14      t = SX >> 14, M8's operand
+CORR_POST_SHIFT     13      SN_c = SN - ((t h) >> 13)
 NEW_FRAME_DELTA     32768   payload index step that starts a new frame
 ==================  ======  ==============================================================

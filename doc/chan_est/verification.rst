@@ -24,14 +24,15 @@ bit-true            the reciprocal of an entry by its closed form and, separatel
 arithmetic          the divider's own iteration (normalization, 14 non-restoring steps
                     a quotient, the final correction, the rounding by the signs); the
                     alignment, C_O, D, Ĥ with its shift and rounding; the log
-                    converter with its tables computed from their definitions; SN_c
-                    and the quality levels
+                    converter with its tables computed from their definitions; h of
+                    an offset, SN_c and the quality levels
 block model         the whole block clock by clock, from *Schedule* and *Windows,
                     frames and errors*: input and output skid buffers, adv, stages S1
                     to S6, the RAM request register and the macro's two halves, the
                     sequencer's frame state, openings and replay, est_pass, the loader
-                    with its sweep, grants, captures and divider time, the quality
-                    sequence, events, flags and counts, busy. It gives every output
+                    with its sweep, grants, captures and divider time, the pending,
+                    frame and estimate h, the quality sequence, events, flags and
+                    counts, busy. It gives every output
                     port in every clock
 double-precision    the channel chan_est estimates, from the frame's truth: the taps,
 estimator           the true and the estimated offset, the true and the estimated
@@ -89,7 +90,8 @@ Tests
 Each test is run by ``make test-<name>`` (registered in
 ``tests/chan_est/tests.mk``). Run times are the simulation's wall time on one core of the machine
 these were written on, builds excluded (the joint bench builds in about
-two minutes, the others in under a minute).
+two minutes, the ce_top bench in about six, the others in under a
+minute).
 
 ==================  ==============================================================  ======
 test                checks                                                          time
@@ -104,13 +106,27 @@ ce_model_self       log tables against the values listed in *Bit-true arithmetic
                     relative error (worst -69.3 dB, bound -66.2); the Ĥ bound
                     (16383, bound 16389); the block model's latencies against
                     *Schedule* (sweep 512, LD_CLKS 35, LD_ZERO_CLKS 5, 17,920 for
-                    a table, clear 513, PIPE_LAT 8, quality 12)
-ce_model_truth      the double-precision estimator against fft_framer's bit-true    7 s
+                    a table, clear 513, PIPE_LAT 8, quality 12); every entry of HW
+                    against c(m) by its definition (88 of 88 equal, the nearest
+                    1.5e-4 of a unit from a tie), c(-m) = c(m), the common phase
+                    below m = 32; h of offsets by hand (both sides of 352, ±2^15,
+                    the 20-bit ends, cfo_valid low) and for every offset within
+                    ±400 of each whole spacing; SN_c by hand; the pending, frame
+                    and estimate h clock by clock
+ce_model_truth      the double-precision estimator against fft_framer's bit-true    9 s
                     model: 24 noise-free frames, boundaries -8 .. +8, offsets over
                     ±3.5 spacings, estimates off by up to 80 LSB: 48 reference
                     windows within -44 dB (analytic) and -46 dB (numerical) of the
-                    framer's bins; prints the SNR estimator's floor on noise-free
-                    frames (48.3 to 54.5 dB)
+                    framer's bins. The framer's share of D: 240 noise-free frames,
+                    offsets over ±3.5 spacings (32 of them within 0.01 spacings of
+                    a multiple of 1/4 spacing), 150 to 400 LSB rms, 1 to 4 taps;
+                    16 frames 40 to 60 cfo LSB from a whole spacing at 150 LSB rms
+                    with four taps (each also against c(m) of the table's
+                    definition plus the ADC's rounding), 16 frames 8 to 40 cfo LSB
+                    from half a spacing: h and SN_c against the rule, 2 SX / SN and
+                    the residue after the correction printed; fails if a frame
+                    clips or a residue lies outside ±1.6e-5 of SX; 32 frames at 480
+                    to 500 LSB rms print how many clip and their floor
 ce_unit_div         6,569 divisions: done exactly 30 clocks after start, q_i, q_q,  0.2 s
                     f exact; powers of two and neighbours, N = 1 .. 2^31, every
                     sign combination, random; back to back and with gaps; 20
@@ -124,10 +140,14 @@ ce_unit_ram         45,855 reads and 46,148 writes, adv low in 20 % of the clock
 ce_unit_out         161,616 clocks: head, skid entry and adv; ready 100, 0 and      0.4 s
                     random, stalls to 400 clocks; flags, counts saturating, clr_i
                     in event clocks; busy; resets
-ce_unit_est         54,356 items of every operation, random adv and long stalls:    0.4 s
-                    every S6 value exact in every clock, 29 quality results at
-                    Q_LAT, 2,487 loader squares and their grants; loader reads and
-                    table writes in free slots; unswept bins; reset
+ce_unit_est         71,755 items of every operation, random adv and long stalls:    0.4 s
+                    every S6 value exact in every clock, 46 quality results at
+                    Q_LAT (9 changed by the correction, 4 of them with h above
+                    4096, 2 with SN_c clamped at 0), 3,380 loader squares and
+                    their grants; frame_h_i changed around the estimate h's
+                    capture clock (a capture one clock early or late would change
+                    8 and 9 results); the package's HW against the model's; loader
+                    reads and table writes in free slots; unswept bins; reset
 ce_top_frames       two seeds: four tables (one of each kind), three frames after   1.0 s
                     each with random gaps and a consumer ready 90 %; equal copies
                     (SN = 0), zero windows, an exponent gap of 18, estimates near
@@ -154,14 +174,32 @@ ce_top_clear        two seeds, eleven estimates each: a clear 1 and 200 clocks  
                     window and quality strobe also against one computed from the
                     table standing after the opening clock: 400 unmasked bins and
                     q_bins_o 400 where the clear came later, none otherwise
+ce_top_offset       two seeds, 136 two-copy estimates whose copy 1 is copy 0 plus   1.5 s
+                    a perturbation of 0.5e-5 to 6e-5 of SX, so that the correction
+                    shows in the quality: step fractions 0, 1, 63 .. 65, 127 and
+                    random, negative and extreme offsets, offsets on both sides of
+                    352 from a whole spacing; cfo_valid_i low; a pulse with
+                    enable_i low; pulses inside reference 0, inside reference 1,
+                    in the clocks before, at and after reference 0's opening and
+                    during the quality sequence; two pulses before a frame; no
+                    pulse since reset; a reset between pulse and frame; stalls; a
+                    lost reference 1. Each estimate's quality also against one
+                    computed in the bench from the h it drove and the copies it
+                    sent (128 of 136 tell that h from the one a misreading gives)
 ce_joint_a          volley_sync -> fft_framer -> chan_est, 26 frames (25 scored,    26 s
                     one cut by a reset in element C), 30 dB, offsets over ±3.5
                     spacings (±3.49 at the edges), 1 to 4 taps, consumer ready
 ce_joint_b          the same, 26 frames (25 scored), consumer ready 90 %            29 s
 ce_acc_nmse         20 frames at 30 dB, pulse and offset from the truth, offsets    20 s
                     to ±3.5 spacings with four taps
-ce_acc_snr          28 frames, four at each of 10, 15, ... 40 dB, pulse and         26 s
-                    offset from the truth
+ce_acc_snr          130 frames: four at each of 10, 15, ... 30 dB, 50 at 35 dB and  100 s
+                    60 at 40 dB (34 each with offset and taps drawn from the
+                    name, 16 each with offsets whose copies lie 2 to 11 of 128
+                    step fractions apart, where the rotator's share is under
+                    1e-5 of SX, and at 40 dB 10 within 40 to 60 cfo LSB of a
+                    whole spacing at 150 LSB rms with four taps), 150 to 400 LSB
+                    rms; pulse and offset from the truth; fails if no frame took
+                    h from the table
 ==================  ==============================================================  ======
 
 In every ``ce_top_*`` and ``ce_joint``/``ce_acc`` test each output
@@ -189,8 +227,10 @@ full table, 512 non-zero entries           17,920 clocks       ce_top_load      
 clear; sweep after reset                   513; 512 clocks     ce_top_load         513; 512
 NMSE at 30 dB, every frame                 <= -32.0 dB         ce_acc_nmse,        worst -33.37 dB, mean -34.0 to
                                                                ce_joint_a, _b      -34.1 dB (70 frames)
-SNR estimate, 10 to 40 dB, every frame     within ±1 dB        ce_acc_snr          worst +0.52 dB (at 10 dB); 40 dB:
-                                                                                   mean -0.01, worst +0.37
+SNR estimate, 10 to 40 dB, every frame     within ±1 dB        ce_acc_snr          130 of 130; worst -0.72 dB (40 dB,
+                                                                                   150 LSB rms, near a whole spacing);
+                                                                                   35 dB: mean -0.04, worst -0.46;
+                                                                                   40 dB: mean -0.05, worst -0.72
 QPSK decisions, first four payload         error-free in       ce_joint_a, _b      50 of 50 frames, 80,000
 symbols, every active bin                  95 % of frames                          decisions without an error
 =========================================  ==================  ==================  =================================
@@ -267,6 +307,11 @@ zero entry; bin loaded again; fmin        ce_top_load
 lowered
 loader read waits for the stream;         ce_top_load
 squares wait for a two-copy estimate
+a pulse taken; a pulse with enable_i      ce_top_offset
+low; with cfo_valid_i low; a pulse
+between a reference window 0's opening
+and its quality; a correction that
+changes the converter's result
 ========================================  ================================
 
 Not covered, and known limits
@@ -281,11 +326,15 @@ Not covered, and known limits
   through the whole block against the model.
 * The joint tests run 50 frames at 30 dB with one seed each; frames
   missed by volley_sync would count against the 95 %, none was missed.
-  The accuracy figures are over 70 frames (NMSE) and 28 frames (SNR);
-  the SNR estimate's spread at one level is seen on four frames only.
-* The SNR estimate's correction SN_c subtracts the framer's share of D
-  (2^-15 SX); a source without the framer's errors (synthetic copies)
-  is over-corrected above about 45 dB, and a residual offset error adds
-  its own floor (about 48 dB below the signal at 0.0006 spacings).
+  The accuracy figures are over 70 frames (NMSE) and 130 frames (SNR);
+  from 10 to 30 dB the SNR estimate's spread at one level is seen on
+  four frames only.
+* The SNR estimate's correction takes the signal to fill element C's
+  400 of 512 bins; for a reference spectrum on n other bins the
+  framer's share is n/400 of the one subtracted. It corrects only the
+  framer's rotator: a residual offset error between the copies adds its
+  own floor (about 48 dB below the signal at 0.0006 spacings), and a
+  source without the framer's rotator (synthetic copies) wants
+  ``sym_start_i`` low.
 * All tests use the default configuration; the framer's cp_len and
   back-off are its defaults (128, 8) in the joint tests.
