@@ -32,10 +32,13 @@ proc in_delay { min ports } {
 # The input stream comes from the framer's output flops on the same clock.
 in_delay $in_min_flop \
   [get_ports {in_valid_i in_i_i[*] in_q_i[*] in_bin_i[*] in_last_i in_kind_i in_index_i[*] in_exp_i[*]}]
+# The framer's pulse and offset are the nets of its own inputs, from volley_sync's
+# output flops, constrained as the framer constrains them.
+in_delay $in_min_flop [get_ports {sym_start_i cfo_i[*] cfo_valid_i}]
 # The consumer's ready and the load port come from logic on the same clock that is
-# not known here; the quasi-static ref_windows_i and clr_i are constrained like the
-# others so that no timing exception is needed.
-in_delay $in_min_unknown [get_ports {out_ready_i ref_windows_i[*] clr_i}]
+# not known here; the quasi-static ref_windows_i, enable_i and clr_i are constrained
+# like the others so that no timing exception is needed.
+in_delay $in_min_unknown [get_ports {out_ready_i ref_windows_i[*] enable_i clr_i}]
 in_delay $in_min_unknown [get_ports {ld_valid_i ld_clear_i ld_bin_i[*] ld_i_i[*] ld_q_i[*]}]
 # rst_n comes through the integrator's reset controller and its tree.
 in_delay $in_min_unknown [get_ports rst_n]

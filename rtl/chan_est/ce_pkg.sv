@@ -68,7 +68,45 @@ package ce_pkg;
   localparam int signed LVL_MIN = -4096;
   localparam int signed LVL_MAX = 4095;
   localparam int unsigned DB_HALF_POWER = 48;  // round(160 log10 2), the factor 2
-  localparam int unsigned SN_CORR_SHIFT = 15;  // SN_c = SN - (SX >> 15): the framer's share of D
+  // The framer's share of D, subtracted from SN by the frame's offset
+  // (specification, "Bit-true arithmetic", the framer's share of D).
+  localparam int unsigned CFO_W = 20;  // the framer's offset, signed, 2^-25 cycles per sample
+  localparam int unsigned OFS_F_W = 7;  // step fraction f between the copies: cfo mod 128
+  localparam int unsigned OFS_H_W = 13;  // h, at most 6274 (HW_NEAR[12])
+  localparam int unsigned OFS_M_W = 16;  // m = cfo mod 2^16, the offset's fraction of a spacing
+  localparam int unsigned OFS_NEAR_LIM = 352;  // |m| below it: h from HW_NEAR
+  localparam int unsigned OFS_NEAR_N = 88;  // one entry per four m
+  localparam int unsigned OFS_NEAR_SHIFT = 2;
+
+  // HW of the specification (chan_est, "Bit-true arithmetic", the framer's share of D):
+  // the share of D near a whole spacing, computed from the rotator's own rounding for a
+  // signal flat over element C's bins, times 2^27; the model recomputes it from its
+  // definition in its self test.
+  // verilog_format: off  (the rows of the specification's table, eleven entries each)
+  localparam int unsigned HW_NEAR[OFS_NEAR_N] = '{
+      6, 40, 114, 228, 381, 573, 805, 1076, 2304, 4227, 5405,
+      6043, 6274, 6195, 5887, 5412, 4825, 4367, 4075, 3929, 3914, 4011,
+      4214, 4524, 4402, 3916, 3368, 2806, 2219, 1618, 996, 363, 220,
+      767, 1256, 1716, 2105, 2459, 2781, 3089, 3644, 4238, 4695, 5012,
+      5201, 5270, 5241, 5110, 4917, 4746, 4600, 4479, 4378, 4306, 4263,
+      4219, 3924, 3535, 3090, 2587, 2075, 1547, 925, 350, 212, 766,
+      1302, 1756, 2195, 2577, 2944, 3314, 3772, 4233, 4576, 4830, 5004,
+      5099, 5111, 5027, 4918, 4805, 4700, 4581, 4470, 4359, 4248, 4099
+  };
+  // verilog_format: on
+
+  function automatic int unsigned ce_hw_near_max();
+    int unsigned top;
+    top = 0;
+    for (int i = 0; i < int'(OFS_NEAR_N); i++) begin
+      if (HW_NEAR[i] > top) top = HW_NEAR[i];
+    end
+    return top;
+  endfunction
+
+  localparam int unsigned OFS_H_MAX = ce_hw_near_max();  // f (128 - f) stays at or below 4096
+  localparam int unsigned CORR_PRE_SHIFT = 14;  // t = SX >> 14 keeps M8 at 28 x 14 bits
+  localparam int unsigned CORR_POST_SHIFT = 13;  // (t h) >> 13 = SX h 2^-27, c = 7.45e-9 h
   localparam int unsigned REF_WINDOWS_MAX = 2;
   localparam int unsigned NEW_FRAME_DELTA = 32768;  // a payload index step at or above: new frame
 

@@ -33,7 +33,8 @@ module ce_seq
     output ITEM_T          item_o,         // stage S1: the item
     output logic           in_frame_o,
     output EV_T            ev_o,
-    output logic           busy_o
+    output logic           busy_o,
+    output logic           store_open_o    // a reference window 0 opens in this clock
 );
 
   // $fatal, not $error: the datapath widths hold only for the legal geometry.
@@ -375,11 +376,14 @@ module ce_seq
     end
   end
 
-  assign ram_req_o  = req_q;
-  assign item_o     = item_q;
-  assign in_frame_o = (frame_q == CE_F_REF0) || est_pass_q;
-  assign ev_o       = ev_q;
-  assign busy_o     = item_q.valid || replay_q;
+  assign ram_req_o    = req_q;
+  assign item_o       = item_q;
+  assign in_frame_o   = (frame_q == CE_F_REF0) || est_pass_q;
+  assign ev_o         = ev_q;
+  assign busy_o       = item_q.valid || replay_q;
+  // The frame's offset is taken at this opening (specification, chan_est, "Schedule",
+  // frame offset).
+  assign store_open_o = opening && (dec.op == CE_OP_STORE);
 
   // ---- assertions
 `ifndef SYNTHESIS

@@ -6,6 +6,7 @@ rtl/chan_est/ce_ram.sv
 rtl/chan_est/ce_div.sv
 rtl/chan_est/ce_load.sv
 rtl/chan_est/ce_seq.sv
+rtl/chan_est/ce_ofs.sv
 rtl/chan_est/ce_log.sv
 rtl/chan_est/ce_qual.sv
 rtl/chan_est/ce_est.sv

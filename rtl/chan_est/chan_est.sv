@@ -1,6 +1,7 @@
 // chan_est top level: channel estimator from the two copies of element C,
-// Ĥ = C_O / C_R per subcarrier with a serial divider at load time; the ports of
-// the specification (chan_est, "Interface"), instances only.
+// Ĥ = C_O / C_R per subcarrier with a serial divider at load time, and its quality,
+// whose noise sum drops the framer's share by the offset taken from the framer's own
+// inputs; the ports of the specification (chan_est, "Interface"), instances only.
 
 module chan_est
   import ce_pkg::*;
@@ -19,6 +20,10 @@ module chan_est
     input  logic        [    IDX_W-1:0] in_index_i,
     input  logic        [ IN_EXP_W-1:0] in_exp_i,
     input  logic        [          1:0] ref_windows_i,
+    input  logic                        sym_start_i,
+    input  logic signed [    CFO_W-1:0] cfo_i,
+    input  logic                        cfo_valid_i,
+    input  logic                        enable_i,
     input  logic                        ld_valid_i,
     output logic                        ld_ready_o,
     input  logic                        ld_clear_i,
@@ -57,34 +62,36 @@ module chan_est
     output logic                        busy_o
 );
 
-  ce_in_t                 head;
-  logic                   pop;
-  logic                   in_busy;
-  logic                   adv;
-  ce_tbl_t                tbl;
-  ce_ram_req_t            ld_req;
-  logic                   ld_gnt;
-  ce_ram_req_t            ram_req;
-  ce_ram_rsp_t            ram_rsp;
-  ce_item_t               item;
-  logic                   in_frame;
-  ce_ev_t                 ev;
-  logic                   seq_busy;
-  ce_sq_req_t             sq_req;
-  logic                   sq_gnt;
-  ce_sq_rsp_t             sq_rsp;
-  logic                   ldframe_ev;
-  logic                   s3_est2;
-  logic                   s3_active;
-  logic                   s3_first;
-  logic                   s3_last;
-  logic        [EC_W-1:0] s3_ec;
-  logic signed [CO_W-1:0] s3_d_re;
-  logic signed [CO_W-1:0] s3_d_im;
-  ce_cplx_t               s3_x0a;
-  ce_cplx_t               s3_x1a;
-  ce_out_t                est_out;
-  logic                   est_busy;
+  ce_in_t                    head;
+  logic                      pop;
+  logic                      in_busy;
+  logic                      adv;
+  ce_tbl_t                   tbl;
+  ce_ram_req_t               ld_req;
+  logic                      ld_gnt;
+  ce_ram_req_t               ram_req;
+  ce_ram_rsp_t               ram_rsp;
+  ce_item_t                  item;
+  logic                      in_frame;
+  ce_ev_t                    ev;
+  logic                      seq_busy;
+  logic                      store_open;
+  logic        [OFS_H_W-1:0] frame_h;
+  ce_sq_req_t                sq_req;
+  logic                      sq_gnt;
+  ce_sq_rsp_t                sq_rsp;
+  logic                      ldframe_ev;
+  logic                      s3_est2;
+  logic                      s3_active;
+  logic                      s3_first;
+  logic                      s3_last;
+  logic        [   EC_W-1:0] s3_ec;
+  logic signed [   CO_W-1:0] s3_d_re;
+  logic signed [   CO_W-1:0] s3_d_im;
+  ce_cplx_t                  s3_x0a;
+  ce_cplx_t                  s3_x1a;
+  ce_out_t                   est_out;
+  logic                      est_busy;
 
   ce_in #(
       .IN_T(ce_in_t)
@@ -126,7 +133,19 @@ module chan_est
       .item_o       (item),
       .in_frame_o   (in_frame),
       .ev_o         (ev),
-      .busy_o       (seq_busy)
+      .busy_o       (seq_busy),
+      .store_open_o (store_open)
+  );
+
+  ce_ofs u_ofs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sym_start_i (sym_start_i),
+      .cfo_i       (cfo_i),
+      .cfo_valid_i (cfo_valid_i),
+      .enable_i    (enable_i),
+      .store_open_i(store_open),
+      .frame_h_o   (frame_h)
   );
 
   ce_ram #(
@@ -213,6 +232,7 @@ module chan_est
       .sq_req_i   (sq_req),
       .sq_gnt_o   (sq_gnt),
       .sq_rsp_o   (sq_rsp),
+      .frame_h_i  (frame_h),
       .q_valid_o  (q_valid_o),
       .q_signal_o (q_signal_o),
       .q_noise_o  (q_noise_o),

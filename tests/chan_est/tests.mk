@@ -36,7 +36,7 @@ ce_top_TOP := tb_ce_top
 ce_top_SRC := $(CE_TB_PKG) tests/chan_est/top/tb_ce_top.sv
 # Its C++ takes minutes to compile and each of its runs about a second.
 ce_top_COPT := -O1
-$(foreach t,frames errors stall reset load rate random clear,\
+$(foreach t,frames errors stall reset load rate random clear offset,\
   $(eval SIM_TESTS += ce_top_$(t))$(eval ce_top_$(t)_BENCH := ce_top)\
   $(eval ce_top_$(t)_ARGS := +test=$(t))$(eval TESTS += ce_top_$(t)))
 

@@ -1,6 +1,7 @@
 // Helpers of the chan_est benches (chan_est specification, "Verification"): case lists,
 // the stream source with gaps and the hold rule, the consumer's ready patterns, the
-// reference load driver, and the value and table generators on the model's PRNG.
+// reference load driver, the value and table generators on the model's PRNG, and the
+// frame offset's h, SN_c and quality sums from their definitions.
 
 package ce_tb_pkg;
   import cem_dpi_pkg::*;
@@ -478,6 +479,7 @@ package ce_tb_pkg;
     int exp_q[N];
     bit exp_mask[N];
     bit q_due = 1'b0;
+    int h = 0;  // the h of the frame's correction (no pulse driven: 0)
     int q_sig;
     int q_noise;
     int q_snr;
@@ -775,7 +777,7 @@ package ce_tb_pkg;
             ));
       exp_valid = 1'b1;
       if (op == OP_EST2) begin
-        cem_qual_levels(sx, sn, n, ec, q_sig, q_noise, q_snr);
+        cem_qual_levels(sx, sn, n, ec, h, q_sig, q_noise, q_snr);
         q_bins = n;
         q_due  = 1'b1;
       end
@@ -879,5 +881,147 @@ package ce_tb_pkg;
           name, label, clear_txt, sweeping, sweep_ptr, active[0], active[1], exp_active, q_txt);
     endfunction
   endclass
+
+  // ---------------------------------------------------------------- frame offset
+  // The SNR estimate's correction by the frame's offset (chan_est specification,
+  // "Bit-true arithmetic", the framer's share of D), from its definitions: h of an
+  // offset, SN_c, and the quality sums of two copies.
+  localparam int OFS_FRACS = 128;  // f = cfo mod 128, the step fraction between the copies
+  localparam int OFS_PRE_SHIFT = 14;  // t = SX >> 14
+  localparam int OFS_POST_SHIFT = 13;  // SN_c = SN - ((t h) >> 13)
+  localparam real OFS_SX_PER_H = 1.0 / 134217728.0;  // the share of SX per unit of h, 2^-27
+  localparam int CFO_MIN = -(1 << 19);  // cfo_i, 20 bits signed
+  localparam int CFO_MAX = (1 << 19) - 1;
+  localparam int OFS_SPACING = 1 << 16;  // one subcarrier spacing in cfo units
+  localparam int OFS_NEAR_LIM = 352;  // |m| below it: h from the table HW
+  localparam int OFS_NEAR_SHIFT = 2;  // one entry of HW per four m
+
+  // m = cfo mod 2^16 in -32768 .. 32767: the offset's fraction of a spacing.
+  function automatic int ofs_m(input int cfo);
+    int m = cfo & (OFS_SPACING - 1);
+    return m >= OFS_SPACING / 2 ? m - OFS_SPACING : m;
+  endfunction
+
+  function automatic bit ofs_near(input int cfo);
+    int m = ofs_m(cfo);
+    return (m < 0 ? -m : m) < OFS_NEAR_LIM;
+  endfunction
+
+  // f (128 - f), the share where the phase sweeps the steps evenly.
+  function automatic int ofs_h_far(input int cfo);
+    int frac = cfo & (OFS_FRACS - 1);
+    return frac * (OFS_FRACS - frac);
+  endfunction
+
+  // h of a pulse's offset: HW[|m| >> 2] near a whole spacing, else f (128 - f); 0 when
+  // the offset is not valid.
+  function automatic int ofs_h(input int cfo, input bit cfo_valid);
+    int m = ofs_m(cfo);
+    if (!cfo_valid) return 0;
+    if (m < 0) m = -m;
+    if (m < OFS_NEAR_LIM) return cem_hw_near(m >> OFS_NEAR_SHIFT);  // the model's HW
+    return ofs_h_far(cfo);
+  endfunction
+
+  // SN_c = max(0, SN - (((SX >> 14) h) >> 13)) for SX > 0, else SN.
+  function automatic longint ofs_sn_corr(input longint sx, input longint sn, input int h);
+    longint corr;
+    if (sx <= 0) return sn;
+    corr = ((sx >>> OFS_PRE_SHIFT) * longint'(h)) >>> OFS_POST_SHIFT;
+    return sn > corr ? sn - corr : 64'sd0;
+  endfunction
+
+  // The alignment nrm(u, s) = (u + 2^(s-1)) >>> s, nrm(u, 0) = u.
+  function automatic int ofs_nrm(input int u, input int s);
+    if (s <= 0) return u;
+    return (u + (1 << (s - 1))) >>> s;
+  endfunction
+
+  // One frame of the offset test: copy 1 is copy 0, aligned, plus a perturbation whose SN
+  // is a chosen fraction of SX, small enough for the correction to move the converter's
+  // result; the table's unused bins carry unrelated values (they are masked). The case
+  // says which h it means (want_h) and which h a likely misreading would give (decoy_h).
+  class ofs_frame;
+    string label;
+    int group;
+    int want_h = -1;  // -1: the case means none (a window that never estimates)
+    int decoy_h = -1;  // -1: none
+    real ratio;  // SN / SX aimed at
+    int e0;
+    int e1;
+    int x0_i[N];
+    int x0_q[N];
+    int x1_i[N];
+    int x1_q[N];
+
+    // The copies for a table, an SN / SX target, copy 0's exponent and copy 1's exponent
+    // above it by shift (copy 1 then has copy 0's alignment built in).
+    function void make(input int ta[N], input int tb[N], input real target, input int exp0,
+                       input int shift);
+      real base_re[N];
+      real base_im[N];
+      real peak = real'(cem_rng_range(6000, STORE_MAX - 2000));
+      real power = 0.0;
+      real sigma = 0.0;
+      int active = 0;
+      int a0_i[N];
+      int a0_q[N];
+      ratio = target;
+      e0 = exp0;
+      e1 = exp0 + shift;
+      gen_base(ta, tb, peak, base_re, base_im);
+      for (int k = 0; k < N; k++) begin
+        x0_i[k] = clip_store(int'($floor(base_re[k] + 0.02 * peak * cem_rng_gauss() + 0.5)));
+        x0_q[k] = clip_store(int'($floor(base_im[k] + 0.02 * peak * cem_rng_gauss() + 0.5)));
+        a0_i[k] = ofs_nrm(x0_i[k], shift);
+        a0_q[k] = ofs_nrm(x0_q[k], shift);
+        if (ta[k] != 0 || tb[k] != 0) begin
+          power += real'(a0_i[k]) * real'(a0_i[k]) + real'(a0_q[k]) * real'(a0_q[k]);
+          active++;
+        end
+      end
+      if (active > 0) sigma = $sqrt(target * power / (2.0 * real'(active)));
+      for (int k = 0; k < N; k++) begin
+        if (ta[k] != 0 || tb[k] != 0) begin
+          x1_i[k] = clip_store(a0_i[k] + int'($floor(sigma * cem_rng_gauss() + 0.5)));
+          x1_q[k] = clip_store(a0_q[k] + int'($floor(sigma * cem_rng_gauss() + 0.5)));
+        end else begin
+          x1_i[k] = cem_rng_range(-STORE_MAX, STORE_MAX);
+          x1_q[k] = cem_rng_range(-STORE_MAX, STORE_MAX);
+        end
+      end
+    endfunction
+  endclass
+
+  // A two-copy estimate opened: the frames of its copies and the h the bench read for it.
+  class ofs_est;
+    ofs_frame f0;
+    ofs_frame f1;
+    int h;
+    longint open_clock;
+  endclass
+
+  // The quality sums of a two-copy estimate of copy 0 of f0 and copy 1 of f1 (the same
+  // frame unless its reference 0 was replaced) over the table's non-zero bins, with the
+  // common exponent and the alignment.
+  function automatic void ofs_sums(input ofs_frame f0, input ofs_frame f1, input int ta[N],
+                                   input int tb[N], output longint sx, output longint sn,
+                                   output int n, output int ec);
+    sx = 0;
+    sn = 0;
+    n  = 0;
+    ec = f0.e0 > f1.e1 ? f0.e0 : f1.e1;
+    for (int k = 0; k < N; k++) begin
+      if (ta[k] != 0 || tb[k] != 0) begin
+        int a0_i = ofs_nrm(f0.x0_i[k], ec - f0.e0);
+        int a0_q = ofs_nrm(f0.x0_q[k], ec - f0.e0);
+        int a1_i = ofs_nrm(f1.x1_i[k], ec - f1.e1);
+        int a1_q = ofs_nrm(f1.x1_q[k], ec - f1.e1);
+        sx += longint'(a1_i) * a0_i + longint'(a1_q) * a0_q;
+        sn += longint'(a1_i - a0_i) * (a1_i - a0_i) + longint'(a1_q - a0_q) * (a1_q - a0_q);
+        n++;
+      end
+    end
+  endfunction
 
 endpackage

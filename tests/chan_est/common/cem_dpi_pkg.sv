@@ -12,6 +12,7 @@ package cem_dpi_pkg;
   localparam int CEM_LD_ZERO_CLKS = 5;
   localparam int CEM_H_BOUND = 16389;
   localparam int CEM_STORE_MAX = 23172;
+  localparam int CEM_CFO_W = 20;
   localparam int CEM_KIND_PAY = 1;
   localparam int CEM_KIND_EST = 2;
   localparam int CEM_ENT_ACTIVE = 0;
@@ -51,7 +52,12 @@ package cem_dpi_pkg;
   localparam int CEM_CV_H_BIG = 23;
   localparam int CEM_CV_INCOMPLETE = 24;
   localparam int CEM_CV_SNC_CLAMP = 25;
-  localparam int CEM_NCV = 26;
+  localparam int CEM_CV_PULSE = 26;
+  localparam int CEM_CV_PULSE_IGNORED = 27;
+  localparam int CEM_CV_PULSE_NOCFO = 28;
+  localparam int CEM_CV_PULSE_IN_FRAME = 29;
+  localparam int CEM_CV_CORR = 30;
+  localparam int CEM_NCV = 31;
 
   // random numbers and seeds
   import "DPI-C" function int unsigned cem_seed(input string name);
@@ -143,11 +149,22 @@ package cem_dpi_pkg;
   import "DPI-C" function int cem_dbp(input int p);
   import "DPI-C" function int cem_dbm(input int m);
   import "DPI-C" function int cem_lg(input longint x);
+  import "DPI-C" function int cem_hw_near(input int i);  // HW[i], -1 outside the table
+  import "DPI-C" function int cem_corr_h(
+    input int cfo,
+    input int cfo_valid
+  );
+  import "DPI-C" function longint cem_sn_corr(
+    input longint sx,
+    input longint sn,
+    input int h
+  );
   import "DPI-C" function void cem_qual_levels(
     input longint sx,
     input longint sn,
     input int n,
     input int ec,
+    input int h,
     output int sig,
     output int noise,
     output int snr
@@ -172,7 +189,11 @@ package cem_dpi_pkg;
     input int ld_i,
     input int ld_q,
     input int out_ready,
-    input int clr
+    input int clr,
+    input int sym_start,
+    input int cfo,
+    input int cfo_valid,
+    input int enable
   );
   import "DPI-C" function void cem_blk_out(
     output int valid,
@@ -218,6 +239,9 @@ package cem_dpi_pkg;
     output int n,
     output int ec
   );
+  import "DPI-C" function int cem_blk_pending_h();
+  import "DPI-C" function int cem_blk_frame_h();
+  import "DPI-C" function int cem_blk_est_h();
   import "DPI-C" function longint cem_blk_clock();
   import "DPI-C" function longint cem_blk_cover(input int k);
   import "DPI-C" function string cem_cover_name(input int k);

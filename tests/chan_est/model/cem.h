@@ -31,7 +31,15 @@ extern "C" {
 #define CEM_Q_LAT 6
 #define CEM_LG_MANT_W 6
 #define CEM_DB_HALF_POWER 48
-#define CEM_SN_CORR_SHIFT 15  /* SN_c = SN - (SX >> 15): the framer's share of D */
+#define CEM_CFO_W 20           /* offset input cfo_i, signed, 2^-25 cycles per sample */
+#define CEM_OFS_F_W 7          /* step fraction f between the copies: the low bits of cfo */
+#define CEM_OFS_H_W 13         /* h, 0 .. 6,274 */
+#define CEM_OFS_M_W 16         /* m = cfo mod 2^16, the offset's fraction of a spacing */
+#define CEM_OFS_NEAR_LIM 352   /* |m| below it: h from the table HW (near a whole spacing) */
+#define CEM_OFS_NEAR_N 88      /* entries of HW */
+#define CEM_OFS_NEAR_SHIFT 2   /* one entry per four m: HW[|m| >> 2] */
+#define CEM_CORR_PRE_SHIFT 14  /* t = SX >> 14, M8's operand */
+#define CEM_CORR_POST_SHIFT 13 /* SN_c = SN - ((t h) >> 13): the framer's share of D */
 #define CEM_NEW_FRAME_DELTA 32768
 #define CEM_CNT_MAX 255
 #define CEM_LVL_MIN (-4096)
@@ -84,6 +92,13 @@ enum {
     CEM_CV_H_BIG,        /* an estimate component of 16000 or more in magnitude */
     CEM_CV_INCOMPLETE,   /* an estimate from an incomplete table */
     CEM_CV_SNC_CLAMP,    /* SN_c clamped at 0 with SN > 0 */
+    CEM_CV_PULSE,        /* a pulse taken (sym_start_i with enable_i high) */
+    CEM_CV_PULSE_IGNORED, /* sym_start_i high with enable_i low */
+    CEM_CV_PULSE_NOCFO,  /* a pulse taken with cfo_valid_i low (h = 0) */
+    CEM_CV_PULSE_IN_FRAME, /* a pulse taken from a reference window 0's opening to the end of
+                            * its two-copy estimate's quality sequence */
+    CEM_CV_CORR,         /* a two-copy estimate whose correction changed the converter's
+                          * result: LG(SN_c) != LG(SN), or SN_c = 0 < SN */
     CEM_NCV
 };
 
@@ -143,8 +158,13 @@ void cem_hest(int co_re, int co_im, int qi, int qq, int s, int *h_re, int *h_im)
 int cem_dbp(int p);
 int cem_dbm(int m);
 int cem_lg(long long x);                          /* LG(x), 1/16 dB, x >= 1 */
-long long cem_sn_corr(long long sx, long long sn); /* SN_c */
-void cem_qual_levels(long long sx, long long sn, int n, int ec, int *sig, int *noise, int *snr);
+int cem_corr_h(int cfo, int cfo_valid);          /* h: HW[|m| >> 2] near a whole spacing, else
+                                                   * f (128 - f), f = cfo mod 128; 0 if not valid */
+int cem_hw_near(int i);                           /* HW[i], i = 0 .. 87; -1 outside */
+double cem_share_c(int m);                        /* c(m), the share that HW samples */
+long long cem_sn_corr(long long sx, long long sn, int h); /* SN_c */
+void cem_qual_levels(long long sx, long long sn, int n, int ec, int h, int *sig, int *noise,
+                     int *snr);
 
 /* ------------------------------------------------------------ block model, clock by clock
  * cem_blk_reset() while rst_n is low (the state of every clock in reset and of the
@@ -155,7 +175,8 @@ void cem_blk_reset(void);
 void cem_blk_scramble(unsigned int seed);         /* arbitrary RAM contents */
 void cem_blk_step(int in_valid, int in_i, int in_q, int in_bin, int in_last, int in_kind, int in_index,
                   int in_exp, int ref_windows, int ld_valid, int ld_clear, int ld_bin, int ld_i,
-                  int ld_q, int out_ready, int clr);
+                  int ld_q, int out_ready, int clr, int sym_start, int cfo, int cfo_valid,
+                  int enable);
 void cem_blk_out(int *valid, int *i, int *q, int *bin, int *last, int *kind, int *index, int *exp,
                  int *mask);
 void cem_blk_ctl(int *in_ready, int *ld_ready, int *tbl_complete, int *tbl_count, int *busy);
@@ -171,6 +192,9 @@ int cem_blk_est_pass(void);
 void cem_blk_sweep(int *sweeping, int *ptr);    /* the loader's sweep flag and pointer */
 int cem_blk_replay(void);
 void cem_blk_sums(long long *sx, long long *sn, int *n, int *ec); /* of the last estimate */
+int cem_blk_pending_h(void);                      /* h of the latest pulse */
+int cem_blk_frame_h(void);                        /* h taken by the latest reference window 0 */
+int cem_blk_est_h(void);                          /* h of the two-copy estimate in the sums */
 long long cem_blk_clock(void);
 long long cem_blk_cover(int k);                   /* count of cover point k */
 const char *cem_cover_name(int k);

@@ -1,7 +1,7 @@
 /* chan_est reference model: bit-true arithmetic (chan_est specification, "Bit-true
  * arithmetic"): the reciprocal of a reference entry by its closed form and by the
  * radix-2 non-restoring iteration, the alignment, the estimate with its rounding,
- * the leading-one log converter and the quality levels. */
+ * the leading-one log converter, h of an offset, SN_c and the quality levels. */
 #include <math.h>
 
 #include "cem.h"
@@ -190,21 +190,70 @@ int cem_lg(long long x)
     return cem_dbp(p) + cem_dbm(m);
 }
 
-/* SN less the framer's share in D: SN_c = max(0, SN - (SX >> 15)) if SX > 0, else SN. */
-long long cem_sn_corr(long long sx, long long sn)
+/* HW of the specification (section "The framer's share of D", near a whole spacing):
+ * 2^27 times c(m) halfway between its largest and smallest value over m = 4i .. 4i + 3,
+ * rounded; c(m) is cem_share_c, against which the self test checks every entry. */
+static const int hw_near[] = {
+    6,    40,   114,  228,  381,  573,  805,  1076, 2304, 4227, 5405, /* HW[ 0..10] */
+    6043, 6274, 6195, 5887, 5412, 4825, 4367, 4075, 3929, 3914, 4011, /* HW[11..21] */
+    4214, 4524, 4402, 3916, 3368, 2806, 2219, 1618, 996,  363,  220,  /* HW[22..32] */
+    767,  1256, 1716, 2105, 2459, 2781, 3089, 3644, 4238, 4695, 5012, /* HW[33..43] */
+    5201, 5270, 5241, 5110, 4917, 4746, 4600, 4479, 4378, 4306, 4263, /* HW[44..54] */
+    4219, 3924, 3535, 3090, 2587, 2075, 1547, 925,  350,  212,  766,  /* HW[55..65] */
+    1302, 1756, 2195, 2577, 2944, 3314, 3772, 4233, 4576, 4830, 5004, /* HW[66..76] */
+    5099, 5111, 5027, 4918, 4805, 4700, 4581, 4470, 4359, 4248, 4099, /* HW[77..87] */
+};
+/* Compile-time checks that also hold when the benches build this file as C++: HW has
+ * OFS_NEAR_N entries, one per four m below the limit (a negative array size fails). */
+typedef char cem_hw_near_size_check[(sizeof hw_near / sizeof hw_near[0] == CEM_OFS_NEAR_N) ? 1 : -1];
+typedef char cem_hw_near_lim_check[((CEM_OFS_NEAR_LIM >> CEM_OFS_NEAR_SHIFT) == CEM_OFS_NEAR_N) ? 1 : -1];
+
+/* HW[i]; -1 for an index outside the table. */
+int cem_hw_near(int i)
 {
-    long long snc;
+    if (i < 0 || i >= CEM_OFS_NEAR_N)
+        return -1;
+    return hw_near[i];
+}
+
+/* h of an offset (section "The framer's share of D"). m = cfo mod 2^16 in -32768 ..
+ * 32767, the low 16 bits signed (the offset's fraction of a spacing): within
+ * OFS_NEAR_LIM of a whole spacing the copies' rounding errors do not mix and
+ * h = HW[|m| >> 2]; elsewhere f = cfo mod 128, the low 7 bits (the fraction of a rotator
+ * step between the copies), and h = f (128 - f), 0 .. 4096. 0 when no offset was taken.
+ * m = -32768 has magnitude 32768, far from a whole spacing. */
+int cem_corr_h(int cfo, int cfo_valid)
+{
+    const unsigned int span = 1u << CEM_OFS_M_W;
+    const unsigned int low = (unsigned int)cfo & (span - 1u);
+    const int m = low >= (span >> 1) ? (int)low - (int)span : (int)low;
+    const int dist = m < 0 ? -m : m;
+    const int f = (int)((unsigned int)cfo & ((1u << CEM_OFS_F_W) - 1u));
+    if (!cfo_valid)
+        return 0;
+    if (dist < CEM_OFS_NEAR_LIM)
+        return hw_near[dist >> CEM_OFS_NEAR_SHIFT];
+    return f * ((1 << CEM_OFS_F_W) - f);
+}
+
+/* SN less the framer's share in D: t = SX >> 14, SN_c = max(0, SN - ((t h) >> 13)) if
+ * SX > 0, else SN. */
+long long cem_sn_corr(long long sx, long long sn, int h)
+{
+    long long t, snc;
     if (sx <= 0)
         return sn;
-    snc = sn - (sx >> CEM_SN_CORR_SHIFT);
+    t = sx >> CEM_CORR_PRE_SHIFT;
+    snc = sn - ((t * h) >> CEM_CORR_POST_SHIFT);
     return snc < 0 ? 0 : snc;
 }
 
-/* The quality outputs from the sums (section "Quality outputs"). */
-void cem_qual_levels(long long sx, long long sn, int n, int ec, int *sig, int *noise, int *snr)
+/* The quality outputs from the sums and the estimate's h (section "Quality outputs"). */
+void cem_qual_levels(long long sx, long long sn, int n, int ec, int h, int *sig, int *noise,
+                     int *snr)
 {
     const int lvl_min = -4096, lvl_max = 4095;
-    const long long snc = cem_sn_corr(sx, sn);
+    const long long snc = cem_sn_corr(sx, sn, h);
     int lgn = n > 0 ? cem_lg(n) : 0;
     *sig = (n > 0 && sx > 0) ? cem_lg(sx) - lgn + cem_dbp(2 * ec) : lvl_min;
     *noise = (n > 0 && snc > 0) ? cem_lg(snc) - lgn - CEM_DB_HALF_POWER + cem_dbp(2 * ec) : lvl_min;

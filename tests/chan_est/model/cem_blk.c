@@ -2,7 +2,8 @@
  * "Schedule", "Windows, frames and errors" and "Bit-true arithmetic"): input and
  * output skid buffers, the advance, stages S0 .. S7, the RAM request register and the
  * macro, the sequencer's frame state and replay, the loader with its sweep and
- * divider timing, the quality sequence, events, flags and counts. */
+ * divider timing, the pending, frame and estimate h of the SNR correction, the quality
+ * sequence, events, flags and counts. */
 #include <string.h>
 
 #include "cem.h"
@@ -76,6 +77,10 @@ typedef struct {
     long long fin_sx, fin_sn;
     int fin_n, fin_ec;
     int qcnt;
+    /* frame offset: h of the latest pulse, of the latest reference window 0's opening,
+     * and of the two-copy estimate in the sums (section "Frame offset") */
+    int pending_h, frame_h, est_h;
+    int est2_qual; /* a two-copy estimate open, up to the end of its quality sequence */
     int q_valid, q_sig, q_noise, q_snr, q_bins;
     /* events, flags, counts */
     int ev_noest, ev_single, ev_incomplete, ev_missing, ev_ldframe;
@@ -98,7 +103,8 @@ static const char *const cover_names[CEM_NCV] = {
     "clear during a frame", "alignment shift of 16 or more", "SX <= 0", "SN = 0",
     "payload starts a frame without references", "payloads missing in a frame",
     "payload index wraps", "estimate component of 16000 or more", "estimate from an incomplete table",
-    "SN_c clamped at 0"};
+    "SN_c clamped at 0", "pulse taken", "pulse ignored (enable low)", "pulse without offset",
+    "pulse during a frame", "correction changes LG(SN)"};
 
 long long cem_blk_cover(int k)
 {
@@ -215,7 +221,8 @@ static void item_compute(item_t *it, unsigned int tbl_word, unsigned int copy_wo
  * clock's values. */
 void cem_blk_step(int in_valid, int in_i, int in_q, int in_bin, int in_last, int in_kind, int in_index,
                   int in_exp, int ref_windows, int ld_valid, int ld_clear, int ld_bin, int ld_i,
-                  int ld_q, int out_ready, int clr)
+                  int ld_q, int out_ready, int clr, int sym_start, int cfo, int cfo_valid,
+                  int enable)
 {
     blk_t N = S;
     const int adv = adv_now();
@@ -226,6 +233,7 @@ void cem_blk_step(int in_valid, int in_i, int in_q, int in_bin, int in_last, int
     const int sweeping_after = S.ld_state == LD_SWEEP || clear_take;
     const int sweep_ptr_after = clear_take ? 0 : S.sweep_ptr;
     int s0_taken = 0;
+    int ref0_open = 0;        /* a reference window 0 opens in this clock */
     item_t issue;             /* the item entering S1 this clock */
     int stream_req = 0;
     req_t sreq;
@@ -270,6 +278,10 @@ void cem_blk_step(int in_valid, int in_i, int in_q, int in_bin, int in_last, int
                     if (v->kind == 0 && v->index == 0) {
                         op = CEM_OP_STORE;
                         N.e0 = v->exp;
+                        /* the pending h standing in this clock: a pulse in this clock
+                         * counts for the next opening */
+                        N.frame_h = S.pending_h;
+                        ref0_open = 1;
                         if (S.fstate == F_REF0) {
                             N.ev_missing = 1;
                             cover[CEM_CV_REF0_AGAIN]++;
@@ -300,6 +312,8 @@ void cem_blk_step(int in_valid, int in_i, int in_q, int in_bin, int in_last, int
                         N.fstate = F_EST;
                         N.m_last = 0;
                         N.est_pass = 1;
+                        if (two)
+                            N.est2_qual = 1;
                         N.win_sweeping = sweeping_after;
                         N.win_sweep_ptr = sweep_ptr_after;
                     } else {
@@ -520,6 +534,10 @@ void cem_blk_step(int in_valid, int in_i, int in_q, int in_bin, int in_last, int
                 long long sx = it5->bin == 0 ? 0 : S.sx;
                 long long sn = it5->bin == 0 ? 0 : S.sn;
                 int n = it5->bin == 0 ? 0 : S.qn;
+                /* the estimate's h: the frame h, taken as its first bin enters the sums
+                 * and held through its quality sequence */
+                if (it5->bin == 0)
+                    N.est_h = S.frame_h;
                 if (it5->act) {
                     sx += it5->sx;
                     sn += it5->sn;
@@ -556,13 +574,18 @@ void cem_blk_step(int in_valid, int in_i, int in_q, int in_bin, int in_last, int
     if (S.qcnt > 0) {
         N.qcnt = S.qcnt + 1;
         if (S.qcnt == CEM_Q_LAT - 1) {
-            cem_qual_levels(S.fin_sx, S.fin_sn, S.fin_n, S.fin_ec, &N.q_sig, &N.q_noise, &N.q_snr);
+            const long long snc = cem_sn_corr(S.fin_sx, S.fin_sn, S.est_h);
+            cem_qual_levels(S.fin_sx, S.fin_sn, S.fin_n, S.fin_ec, S.est_h, &N.q_sig, &N.q_noise,
+                            &N.q_snr);
             if (S.fin_sx <= 0)
                 cover[CEM_CV_SX_NONPOS]++;
-            if (cem_sn_corr(S.fin_sx, S.fin_sn) == 0)
+            if (snc == 0)
                 cover[CEM_CV_SN_ZERO]++;
-            if (S.fin_sn > 0 && cem_sn_corr(S.fin_sx, S.fin_sn) == 0)
+            if (S.fin_sn > 0 && snc == 0)
                 cover[CEM_CV_SNC_CLAMP]++;
+            if ((snc > 0 && cem_lg(snc) != cem_lg(S.fin_sn)) || (snc == 0 && S.fin_sn > 0))
+                cover[CEM_CV_CORR]++;
+            N.est2_qual = 0;
             N.q_bins = S.fin_n;
             N.q_valid = 1;
             N.qcnt = 0;
@@ -572,6 +595,18 @@ void cem_blk_step(int in_valid, int in_i, int in_q, int in_bin, int in_last, int
         N.q_valid = 0;
     if (adv && S.st[5].valid && S.st[5].op == CEM_OP_EST2 && S.st[5].last)
         N.qcnt = 1;
+
+    /* ---------------------------------------------------------------- frame offset */
+    if (sym_start && enable) {
+        N.pending_h = cem_corr_h(cfo, cfo_valid);
+        cover[CEM_CV_PULSE]++;
+        if (!cfo_valid)
+            cover[CEM_CV_PULSE_NOCFO]++;
+        if (ref0_open || S.fstate == F_REF0 || S.est2_qual)
+            cover[CEM_CV_PULSE_IN_FRAME]++;
+    } else if (sym_start) {
+        cover[CEM_CV_PULSE_IGNORED]++;
+    }
 
     /* ---------------------------------------------------------------- input stage */
     {
@@ -815,6 +850,21 @@ void cem_blk_sums(long long *sx, long long *sn, int *n, int *ec)
     *sn = S.fin_sn;
     *n = S.fin_n;
     *ec = S.fin_ec;
+}
+
+int cem_blk_pending_h(void)
+{
+    return S.pending_h;
+}
+
+int cem_blk_frame_h(void)
+{
+    return S.frame_h;
+}
+
+int cem_blk_est_h(void)
+{
+    return S.est_h;
 }
 
 long long cem_blk_clock(void)

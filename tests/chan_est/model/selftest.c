@@ -1,8 +1,11 @@
 /* chan_est reference model: self test (chan_est specification, "Verification",
  * ce_model_self). The log tables against the values the specification lists, the
  * converter's error bound, the closed-form reciprocal against the non-restoring
- * iteration, the bounds of the arithmetic, and the block model's latencies against
- * the figures of sections "Schedule" and "Targets". Prints TEST PASSED on success. */
+ * iteration, the bounds of the arithmetic, the table of the framer's share near a whole
+ * spacing against its definition, h of an offset and SN_c against values worked by
+ * hand, the block model's latencies against the figures of sections
+ * "Schedule" and "Targets", and the clocks of its frame offset registers. Prints TEST
+ * PASSED on success. */
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -237,22 +240,277 @@ static void test_est(void)
     /* levels: special cases */
     {
         int sg, no, sn;
-        cem_qual_levels(0, 0, 0, 0, &sg, &no, &sn);
+        cem_qual_levels(0, 0, 0, 0, 0, &sg, &no, &sn);
         check(sg == -4096 && no == -4096 && sn == -4096, "levels with n = 0", sg, sn);
-        cem_qual_levels(1000, 0, 10, 0, &sg, &no, &sn);
+        cem_qual_levels(1000, 0, 10, 0, 0, &sg, &no, &sn);
         check(sn == 4095 && no == -4096, "SNR with SN = 0", sn, no);
-        cem_qual_levels(-5, 100, 10, 0, &sg, &no, &sn);
+        cem_qual_levels(-5, 100, 10, 0, 0, &sg, &no, &sn);
         check(sg == -4096 && sn == -4096, "SX <= 0", sg, sn);
-        cem_qual_levels((1LL << 41) - 1, (1LL << 42) - 1, 1, 18, &sg, &no, &sn);
+        cem_qual_levels((1LL << 41) - 1, (1LL << 42) - 1, 1, 18, 0, &sg, &no, &sn);
         check(sg <= 4095 && no <= 4095 && sg >= -4096, "levels in 13 bits", sg, no);
-        /* SN_c: SN less SX >> 15, clamped at 0, only for SX > 0 */
-        check(cem_sn_corr(1LL << 20, 100) == 68, "SN_c = SN - (SX >> 15)", cem_sn_corr(1LL << 20, 100), 68);
-        check(cem_sn_corr(1LL << 30, 100) == 0, "SN_c clamped at 0", cem_sn_corr(1LL << 30, 100), 0);
-        check(cem_sn_corr(-(1LL << 30), 100) == 100, "SN_c = SN for SX <= 0", 0, 0);
-        check(cem_sn_corr((1LL << 15) - 1, 7) == 7, "SX >> 15 floors", 0, 0);
-        cem_qual_levels(1LL << 30, 100, 10, 0, &sg, &no, &sn);
-        check(sn == 4095 && no == -4096, "SN_c = 0: SNR +4095, noise -4096", sn, no);
+        cem_qual_levels((1LL << 41) - 1, (1LL << 42) - 1, 1, 18, 4096, &sg, &no, &sn);
+        check(sg <= 4095 && no <= 4095 && sg >= -4096, "levels in 13 bits, h = 4096", sg, no);
+        cem_qual_levels(1000, 0, 10, 0, 4096, &sg, &no, &sn);
+        check(sn == 4095 && no == -4096, "SNR with SN = 0, h = 4096", sn, no);
+        /* SX <= 0 with h = 4096: SN_c = SN = 100, q_noise = LG(100) - LG(10) - 48 = (289 +
+         * 31) - (144 + 16) - 48 = 112 */
+        cem_qual_levels(-5, 100, 10, 0, 4096, &sg, &no, &sn);
+        check(sg == -4096 && sn == -4096 && no == 112, "SX <= 0 with h: nothing subtracted", sg, no);
     }
+}
+
+/* ------------------------------------------------------------ the share near a whole spacing
+ * c(m) of the specification's definition (cem_share_c) against the table HW, its symmetry
+ * in m, and its closed form while the copies differ by a common phase. */
+#define SHARE_TOL_HW 1         /* HW[i] against the rounded c, table units */
+#define SHARE_TIE_MIN 1e-6     /* farther from a rounding tie, double precision decides the entry */
+#define SHARE_TOL_SYM 2e-7     /* |c(-m) - c(m)| */
+#define SHARE_TOL_SMALL 1e-9   /* |c(m) - (2 pi/512)^2 (m/128)^2| for m < 32 */
+#define SHARE_TOL_CELL 6.6e-6  /* |c(m) - 2^-27 HW[|m| >> 2]|, the specification's figure */
+#define SHARE_COMMON_M 32      /* below it the copies differ by one phase in every sample */
+#define HW_MAX 6274            /* the table's largest entry, HW[12] */
+
+static void test_share(void)
+{
+    double c_pos[CEM_OFS_NEAR_LIM];
+    double worst_sym = 0.0, worst_small = 0.0, worst_cell = 0.0, closest_tie = 1.0;
+    int i, j, m, worst_diff = 0, n_equal = 0, tie_i = -1, worst_cell_m = -1, top = 0;
+    for (m = 0; m < CEM_OFS_NEAR_LIM; m++)
+        c_pos[m] = cem_share_c(m);
+    /* (a) HW[i] = round(2^27 (max + min) / 2 of c over m = 4i .. 4i + 3) */
+    for (i = 0; i < CEM_OFS_NEAR_N; i++) {
+        const int cell = 1 << CEM_OFS_NEAR_SHIFT;
+        double c_max = c_pos[cell * i], c_min = c_pos[cell * i], v, tie;
+        int r, hw = cem_hw_near(i);
+        for (j = 1; j < cell; j++) {
+            c_max = fmax(c_max, c_pos[cell * i + j]);
+            c_min = fmin(c_min, c_pos[cell * i + j]);
+        }
+        v = ldexp(0.5 * (c_max + c_min), 27);
+        r = (int)floor(v + 0.5);
+        tie = fabs(v - floor(v) - 0.5);
+        check(abs(r - hw) <= SHARE_TOL_HW, "HW[i] = round(2^27 (max + min) / 2 of c)", i, r - hw);
+        /* c's rounding errors in double precision are below 1e-8 of a table unit: away from
+         * a tie the entry is exactly the rounded value */
+        check(tie <= SHARE_TIE_MIN || r == hw, "HW[i] exact away from a rounding tie", i, r - hw);
+        if (abs(r - hw) > abs(worst_diff))
+            worst_diff = r - hw;
+        n_equal += r == hw;
+        if (tie < closest_tie) {
+            closest_tie = tie;
+            tie_i = i;
+        }
+        for (j = 0; j < cell; j++) {
+            const double dev = fabs(c_pos[cell * i + j] - ldexp((double)hw, -27));
+            if (dev > worst_cell) {
+                worst_cell = dev;
+                worst_cell_m = cell * i + j;
+            }
+        }
+        check(hw > 0 && hw <= HW_MAX, "HW entry within 1 .. 6274", i, hw);
+        if (hw > top)
+            top = hw;
+    }
+    check(top == HW_MAX && cem_hw_near(12) == HW_MAX, "HW's largest entry is HW[12] = 6274", top, HW_MAX);
+    check(cem_hw_near(-1) == -1 && cem_hw_near(CEM_OFS_NEAR_N) == -1, "HW index outside the table",
+          cem_hw_near(-1), cem_hw_near(CEM_OFS_NEAR_N));
+    printf("share table: HW against c, worst difference %d (%d of %d equal), closest to a rounding tie "
+           "HW[%d] at %.6f of a table unit\n",
+           worst_diff, n_equal, CEM_OFS_NEAR_N, tie_i, closest_tie);
+    check(worst_cell <= SHARE_TOL_CELL, "c within 6.6e-6 of its cell's table value x1e9",
+          (long long)(worst_cell * 1e9), worst_cell_m);
+    /* (b) c(-m) = c(m) */
+    for (m = 0; m < CEM_OFS_NEAR_LIM; m++) {
+        const double d = fabs(cem_share_c(-m) - c_pos[m]);
+        check(d <= SHARE_TOL_SYM, "c(-m) = c(m) within 2e-7, x1e12", m, (long long)(d * 1e12));
+        worst_sym = fmax(worst_sym, d);
+    }
+    /* (c) below 32 LSB of a whole spacing the copies differ by m/128 steps in every sample:
+     * g is one constant, only G_0 is non-zero, w(0) = 400, c = |g|^2 = 4 sin^2(pi m/2^16),
+     * (2 pi/512)^2 (m/128)^2 to a relative (pi m/2^16)^2 / 3 < 1e-6 */
+    check(c_pos[0] == 0.0, "c(0) = 0: the copies rounded alike", 0, 0);
+    for (m = 1; m < SHARE_COMMON_M; m++) {
+        const double step = 2.0 * CEM_PI / CEM_N, u = m / 128.0;
+        const double d = fabs(c_pos[m] - step * step * u * u);
+        check(d <= SHARE_TOL_SMALL, "c(m) = (2 pi/512)^2 (m/128)^2 for m < 32, x1e15", m,
+              (long long)(d * 1e15));
+        worst_small = fmax(worst_small, d);
+    }
+    /* a whole number of steps between the copies (m = 128, 256): 512 m = 0 mod 2^16, the
+     * two copies' rounding errors are equal sample by sample */
+    check(c_pos[128] == 0.0 && c_pos[256] == 0.0, "c = 0 at m = 128 and 256", 0, 0);
+    printf("share: c(-m) - c(m) at most %.3g (limit 2e-7); common phase, m < 32: within %.3g of "
+           "(2 pi/512)^2 (m/128)^2; c within %.3g of its cell's HW at m = %d (limit 6.6e-6)\n",
+           worst_sym, worst_small, worst_cell, worst_cell_m);
+}
+
+/* ------------------------------------------------------------ the framer's share of D
+ * m = cfo mod 2^16 in -32768 .. 32767; h = HW[|m| >> 2] for |m| < 352, else f (128 - f)
+ * with f the low 7 bits of cfo; 0 with cfo_valid low. t = SX >> 14; SN_c = max(0, SN -
+ * ((t h) >> 13)) for SX > 0, else SN. Every expected value below is worked by hand from
+ * these lines and the table of the specification. */
+#define SPACING (1 << CEM_OFS_M_W) /* one spacing of the offset: cfo 2^16 */
+#define QUARTER 16384              /* a quarter spacing: far from a whole one */
+
+static void test_corr(void)
+{
+    int f, sg, no, sn, s, d, cfo, top = 0, n_top = 0;
+    /* near a whole spacing, h from the table: m and the entry |m| >> 2 */
+    check(cem_corr_h(0, 1) == 6, "h of cfo 0: m = 0, HW[0] = 6", cem_corr_h(0, 1), 6);
+    check(cem_corr_h(1, 1) == 6, "h of cfo 1: m = 1, HW[0] = 6", cem_corr_h(1, 1), 6);
+    check(cem_corr_h(31, 1) == 1076, "h of cfo 31: HW[7] = 1076", cem_corr_h(31, 1), 1076);
+    check(cem_corr_h(32, 1) == 2304, "h of cfo 32: HW[8] = 2304", cem_corr_h(32, 1), 2304);
+    check(cem_corr_h(35, 1) == 2304, "h of cfo 35: HW[8] = 2304", cem_corr_h(35, 1), 2304);
+    check(cem_corr_h(36, 1) == 4227, "h of cfo 36: HW[9] = 4227", cem_corr_h(36, 1), 4227);
+    check(cem_corr_h(351, 1) == 4099, "h of cfo 351: HW[87] = 4099, the last entry", cem_corr_h(351, 1), 4099);
+    /* 352 is the first m past the table: f = 352 - 256 = 96, 96 x 32 */
+    check(cem_corr_h(352, 1) == 3072, "h of cfo 352: f = 96, 96 x 32", cem_corr_h(352, 1), 3072);
+    /* negative m: its magnitude indexes the table */
+    check(cem_corr_h(-1, 1) == 6, "h of cfo -1: |m| = 1, HW[0]", cem_corr_h(-1, 1), 6);
+    check(cem_corr_h(-351, 1) == 4099, "h of cfo -351: |m| = 351, HW[87]", cem_corr_h(-351, 1), 4099);
+    /* -352 = -3 x 128 + 32: f = 32, 32 x 96 */
+    check(cem_corr_h(-352, 1) == 3072, "h of cfo -352: f = 32, 32 x 96", cem_corr_h(-352, 1), 3072);
+    /* other whole spacings: only the low 16 bits count */
+    check(cem_corr_h(SPACING + 40, 1) == 5405, "h of cfo 2^16 + 40: m = 40, HW[10] = 5405",
+          cem_corr_h(SPACING + 40, 1), 5405);
+    check(cem_corr_h(-SPACING - 40, 1) == 5405, "h of cfo -2^16 - 40: m = -40, HW[10] = 5405",
+          cem_corr_h(-SPACING - 40, 1), 5405);
+    check(cem_corr_h(3 * SPACING + 351, 1) == 4099, "h of cfo 3 x 2^16 + 351: m = 351, HW[87]",
+          cem_corr_h(3 * SPACING + 351, 1), 4099);
+    /* half a spacing: m = -32768, |m| = 32768 far from a whole spacing, f = 0 */
+    check(cem_corr_h(32768, 1) == 0, "h of cfo 32768: m = -32768, f = 0", cem_corr_h(32768, 1), 0);
+    check(cem_corr_h(-32768, 1) == 0, "h of cfo -32768: m = -32768, f = 0", cem_corr_h(-32768, 1), 0);
+    /* 32767 = 255 x 128 + 127: f = 127, 127 x 1 */
+    check(cem_corr_h(32767, 1) == 127, "h of cfo 32767: f = 127, 127 x 1", cem_corr_h(32767, 1), 127);
+    /* far from a whole spacing, f = 64: 16448 = 128 x 128 + 64 and -16448 = -129 x 128 + 64 */
+    check(cem_corr_h(QUARTER + 64, 1) == 4096, "h of cfo 16448: f = 64, 64 x 64", cem_corr_h(QUARTER + 64, 1),
+          4096);
+    check(cem_corr_h(-QUARTER - 64, 1) == 4096, "h of cfo -16448: f = 64", cem_corr_h(-QUARTER - 64, 1), 4096);
+    /* the earlier cfo values, now near a whole spacing: the table's entries */
+    check(cem_corr_h(128, 1) == 220, "h of cfo 128: HW[32] = 220", cem_corr_h(128, 1), 220);
+    check(cem_corr_h(64, 1) == 4825, "h of cfo 64: HW[16] = 4825", cem_corr_h(64, 1), 4825);
+    check(cem_corr_h(127, 1) == 363, "h of cfo 127: HW[31] = 363", cem_corr_h(127, 1), 363);
+    check(cem_corr_h(63, 1) == 5412, "h of cfo 63: HW[15] = 5412", cem_corr_h(63, 1), 5412);
+    check(cem_corr_h(200, 1) == 4600, "h of cfo 200: HW[50] = 4600", cem_corr_h(200, 1), 4600);
+    check(cem_corr_h(-3, 1) == 6, "h of cfo -3: HW[0] = 6", cem_corr_h(-3, 1), 6);
+    check(cem_corr_h(-64, 1) == 4825, "h of cfo -64: HW[16] = 4825", cem_corr_h(-64, 1), 4825);
+    check(cem_corr_h(-128, 1) == 220, "h of cfo -128: HW[32] = 220", cem_corr_h(-128, 1), 220);
+    /* f (128 - f) away from a whole spacing: the same fractions a quarter spacing on */
+    check(cem_corr_h(QUARTER, 1) == 0, "h of cfo 16384: f = 0, a whole step", cem_corr_h(QUARTER, 1), 0);
+    check(cem_corr_h(QUARTER + 128, 1) == 0, "h of cfo 16512: f = 0", cem_corr_h(QUARTER + 128, 1), 0);
+    check(cem_corr_h(QUARTER + 1, 1) == 127, "h of f = 1: 1 x 127", cem_corr_h(QUARTER + 1, 1), 127);
+    check(cem_corr_h(QUARTER + 127, 1) == 127, "h of f = 127: 127 x 1", cem_corr_h(QUARTER + 127, 1), 127);
+    check(cem_corr_h(QUARTER + 63, 1) == 4095, "h of f = 63: 63 x 65", cem_corr_h(QUARTER + 63, 1), 4095);
+    check(cem_corr_h(QUARTER + 200, 1) == 4032, "h of cfo 16584: f = 72, 72 x 56", cem_corr_h(QUARTER + 200, 1),
+          4032);
+    /* negative offsets: the low 7 bits of the two's complement value */
+    check(cem_corr_h(-QUARTER - 1, 1) == 127, "h of cfo -16385: f = 127", cem_corr_h(-QUARTER - 1, 1), 127);
+    check(cem_corr_h(-QUARTER - 3, 1) == 375, "h of cfo -16387: f = 125, 125 x 3", cem_corr_h(-QUARTER - 3, 1),
+          375);
+    check(cem_corr_h(-QUARTER - 128, 1) == 0, "h of cfo -16512: f = 0", cem_corr_h(-QUARTER - 128, 1), 0);
+    /* the ends of the 20-bit input, sign-extended or as the bare 20-bit pattern: -2^19 has
+     * m = 0, 2^19 - 1 and the pattern 0xFFFFF have m = -1 */
+    check(cem_corr_h(-(1 << (CEM_CFO_W - 1)), 1) == 6, "h of cfo -2^19: m = 0, HW[0]", 0, 0);
+    check(cem_corr_h((1 << (CEM_CFO_W - 1)) - 1, 1) == 6, "h of cfo 2^19 - 1: m = -1, HW[0]", 0, 0);
+    check(cem_corr_h((1 << CEM_CFO_W) - 1, 1) == 6, "h of the pattern 0xFFFFF (-1): HW[0]", 0, 0);
+    /* -16387 as the bare pattern 2^20 - 16387: the same low 16 bits, f = 125 */
+    check(cem_corr_h((1 << CEM_CFO_W) - QUARTER - 3, 1) == 375, "h of the pattern of -16387: 125 x 3", 0, 0);
+    /* no offset taken */
+    check(cem_corr_h(64, 0) == 0, "h with cfo_valid low is 0", cem_corr_h(64, 0), 0);
+    check(cem_corr_h(-3, 0) == 0, "h with cfo_valid low is 0 (cfo -3)", cem_corr_h(-3, 0), 0);
+    check(cem_corr_h(31, 0) == 0, "h with cfo_valid low is 0 (cfo 31, near)", cem_corr_h(31, 0), 0);
+    check(cem_corr_h(QUARTER + 64, 0) == 0, "h with cfo_valid low is 0 (f = 64, far)",
+          cem_corr_h(QUARTER + 64, 0), 0);
+    /* away from whole spacings: h(f) = h(128 - f), within 0 .. 4096, largest at f = 64 only */
+    for (f = 0; f < 128; f++) {
+        const int hv = cem_corr_h(QUARTER + f, 1);
+        check(hv == f * (128 - f), "h = f (128 - f) a quarter spacing on", f, hv);
+        check(hv == cem_corr_h(QUARTER + 128 - f, 1), "h symmetric in f and 128 - f", f, hv);
+        check(hv == cem_corr_h(QUARTER + f - 128 * 37, 1), "h depends on cfo mod 128 only", f, hv);
+        check(hv >= 0 && hv <= 4096, "h within 0 .. 4096", f, hv);
+        check((hv == 4096) == (f == 64), "h = 4096 at f = 64 only", f, hv);
+    }
+    /* around whole spacings, the table's edges: cfo = s 2^16 + d, d = -400 .. 400; the
+     * table below |d| = 352, f (128 - f) from 352 on, f = d mod 128 */
+    for (s = -(1 << (CEM_CFO_W - CEM_OFS_M_W - 1)); s <= (1 << (CEM_CFO_W - CEM_OFS_M_W - 1)); s++)
+        for (d = -400; d <= 400; d++) {
+            const int dist = d < 0 ? -d : d, frac = ((d % 128) + 128) % 128;
+            const int want = dist < 352 ? cem_hw_near(dist / 4) : frac * (128 - frac);
+            cfo = s * SPACING + d;
+            if (cfo < -(1 << (CEM_CFO_W - 1)) || cfo >= (1 << (CEM_CFO_W - 1)))
+                continue;
+            check(cem_corr_h(cfo, 1) == want, "h around a whole spacing", cfo, cem_corr_h(cfo, 1));
+        }
+    /* every 20-bit offset: h within 0 .. 6274 and OFS_H_W bits, 6274 at |m| = 48 .. 51 only */
+    for (cfo = -(1 << (CEM_CFO_W - 1)); cfo < (1 << (CEM_CFO_W - 1)); cfo++) {
+        const int hv = cem_corr_h(cfo, 1);
+        const int low = cfo & (SPACING - 1), m = low >= SPACING / 2 ? low - SPACING : low;
+        check(hv >= 0 && hv <= HW_MAX && hv < (1 << CEM_OFS_H_W), "h within 0 .. 6274", cfo, hv);
+        if (hv == HW_MAX) {
+            n_top++;
+            check(abs(m) >= 48 && abs(m) <= 51, "h = 6274 at |m| = 48 .. 51 only", cfo, m);
+        }
+        top = hv > top ? hv : top;
+    }
+    /* 8 m (+-48 .. +-51) a spacing, 2^20 / 2^16 = 16 spacings (half of one at either end) */
+    check(top == HW_MAX && n_top == 8 * 16, "h = 6274 at 128 offsets of the 20-bit range", top, n_top);
+    /* SX <= 0: SN unchanged whatever h */
+    check(cem_sn_corr(0, 500, 4096) == 500, "SN_c = SN for SX = 0", cem_sn_corr(0, 500, 4096), 500);
+    check(cem_sn_corr(-(1LL << 30), 100, 4096) == 100, "SN_c = SN for SX < 0", 0, 0);
+    /* h = 0: nothing subtracted */
+    check(cem_sn_corr(1LL << 30, 1000, 0) == 1000, "SN_c = SN for h = 0", cem_sn_corr(1LL << 30, 1000, 0),
+          1000);
+    /* t truncation: SX = 16383 gives t = 0; SX = 16384, h = 4096: t h = 4096, >> 13 = 0 */
+    check(cem_sn_corr(16383, 1000, 4096) == 1000, "t = SX >> 14 = 0", cem_sn_corr(16383, 1000, 4096), 1000);
+    check(cem_sn_corr(16384, 1000, 4096) == 1000, "t = 1, h = 4096: 4096 >> 13 = 0",
+          cem_sn_corr(16384, 1000, 4096), 1000);
+    check(cem_sn_corr(32768, 1000, 4096) == 999, "t = 2, h = 4096: 8192 >> 13 = 1",
+          cem_sn_corr(32768, 1000, 4096), 999);
+    /* truncation before the product: SX = 65 x 2^14 - 1 = 1064959, h = 127: t = 64,
+     * t h = 8128 < 8192, nothing subtracted (SX h / 2^27 would be 1.008); one more SX:
+     * t = 65, t h = 8255, subtract 1 */
+    check(cem_sn_corr(1064959, 1000, 127) == 1000, "t truncated before t h", cem_sn_corr(1064959, 1000, 127),
+          1000);
+    check(cem_sn_corr(1064960, 1000, 127) == 999, "t = 65, h = 127: 8255 >> 13 = 1",
+          cem_sn_corr(1064960, 1000, 127), 999);
+    /* the >> 13 floors: t = 2, h = 4095: 8190 -> 0; t = 3: 12285 -> 1 (1.4996); t = 7,
+     * h = 3072: 21504 -> 2 (2.625, not 3) */
+    check(cem_sn_corr(2 << 14, 1000, 4095) == 1000, ">> 13 of 8190 is 0", cem_sn_corr(2 << 14, 1000, 4095),
+          1000);
+    check(cem_sn_corr(3 << 14, 1000, 4095) == 999, ">> 13 of 12285 is 1", cem_sn_corr(3 << 14, 1000, 4095),
+          999);
+    check(cem_sn_corr(7 << 14, 1000, 3072) == 998, ">> 13 of 21504 is 2", cem_sn_corr(7 << 14, 1000, 3072),
+          998);
+    /* SX = 10^9: t = 61035 (61035 x 16384 = 999,997,440); h = 4096: t h >> 13 = 30517
+     * (30517.5 floored); h = 375: 22,888,125 >> 13 = 2793 (8192 x 2793 = 22,880,256) */
+    check(cem_sn_corr(1000000000, 50000, 4096) == 19483, "SN_c = 50000 - 30517",
+          cem_sn_corr(1000000000, 50000, 4096), 19483);
+    check(cem_sn_corr(1000000000, 10000, 375) == 7207, "SN_c = 10000 - 2793",
+          cem_sn_corr(1000000000, 10000, 375), 7207);
+    /* clamping at 0 */
+    check(cem_sn_corr(1000000000, 30518, 4096) == 1, "SN_c = 30518 - 30517 = 1",
+          cem_sn_corr(1000000000, 30518, 4096), 1);
+    check(cem_sn_corr(1000000000, 30517, 4096) == 0, "SN_c = 30517 - 30517 = 0",
+          cem_sn_corr(1000000000, 30517, 4096), 0);
+    check(cem_sn_corr(1000000000, 100, 4096) == 0, "SN_c clamped at 0", cem_sn_corr(1000000000, 100, 4096),
+          0);
+    /* the largest sums: SX = 2^41 - 1, t = 2^27 - 1, h = 4096: (2^39 - 2^12) >> 13 =
+     * 2^26 - 1 = 67,108,863; SN = 2^42 - 1 = 4,398,046,511,103 less it */
+    check(cem_sn_corr((1LL << 41) - 1, (1LL << 42) - 1, 4096) == 4397979402240LL, "SN_c of the largest sums",
+          cem_sn_corr((1LL << 41) - 1, (1LL << 42) - 1, 4096), 4397979402240LL);
+    /* the levels with the correction, n = 400, Ec = 0. LG(10^9): p = 29, m = 119 - 64 =
+     * 55, 1397 + 43 = 1440. LG(400): p = 8, m = 100 - 64 = 36, 385 + 31 = 416.
+     * SN = 50000, h = 4096: SN_c = 19483, LG: p = 14, m = 76 - 64 = 12, 674 + 12 = 686;
+     * q_signal = 1440 - 416 = 1024, q_noise = 686 - 416 - 48 = 222, q_snr = 1440 - 686
+     * + 48 = 802 (10 log10(2e9 / 19483) = 50.11 dB). Uncorrected (h = 0), LG(50000): p =
+     * 15, m = 97 - 64 = 33, 722 + 29 = 751: q_noise = 287, q_snr = 737. */
+    cem_qual_levels(1000000000, 50000, 400, 0, 4096, &sg, &no, &sn);
+    check(sg == 1024 && no == 222 && sn == 802, "levels of SX 1e9, SN 50000, h 4096", no, sn);
+    cem_qual_levels(1000000000, 50000, 400, 0, 0, &sg, &no, &sn);
+    check(sg == 1024 && no == 287 && sn == 737, "levels of SX 1e9, SN 50000, h 0", no, sn);
+    /* SN_c = 0 with SN > 0: SNR +4095, noise -4096 */
+    cem_qual_levels(1000000000, 30517, 400, 0, 4096, &sg, &no, &sn);
+    check(sg == 1024 && sn == 4095 && no == -4096, "SN_c = 0: SNR +4095, noise -4096", sn, no);
 }
 
 /* ------------------------------------------------------------ block model latencies */
@@ -262,16 +520,27 @@ typedef struct {
 
 static obs_t obs;
 static int q_valid_seen;
+static int out_ready_cfg = 1; /* the consumer: 0 holds the output, adv goes low */
 
-static void clk(int in_valid, int i, int q, int bin, int last, int kind, int index, int exp, int nref,
-                int ld_valid, int ld_clear, int ld_bin, int a, int b)
+/* One clock with the framer's pulse inputs. */
+static void clk_ofs(int in_valid, int i, int q, int bin, int last, int kind, int index, int exp, int nref,
+                    int ld_valid, int ld_clear, int ld_bin, int a, int b, int sym_start, int cfo,
+                    int cfo_valid, int enable)
 {
     int qv, sg, no, sn, nb;
     cem_blk_out(&obs.valid, &obs.i, &obs.q, &obs.bin, &obs.last, &obs.kind, &obs.index, &obs.exp,
                 &obs.mask);
     cem_blk_q(&qv, &sg, &no, &sn, &nb);
     q_valid_seen = qv;
-    cem_blk_step(in_valid, i, q, bin, last, kind, index, exp, nref, ld_valid, ld_clear, ld_bin, a, b, 1, 0);
+    cem_blk_step(in_valid, i, q, bin, last, kind, index, exp, nref, ld_valid, ld_clear, ld_bin, a, b,
+                 out_ready_cfg, 0, sym_start, cfo, cfo_valid, enable);
+}
+
+/* One clock without a pulse. */
+static void clk(int in_valid, int i, int q, int bin, int last, int kind, int index, int exp, int nref,
+                int ld_valid, int ld_clear, int ld_bin, int a, int b)
+{
+    clk_ofs(in_valid, i, q, bin, last, kind, index, exp, nref, ld_valid, ld_clear, ld_bin, a, b, 0, 0, 0, 1);
 }
 
 static void idle(int n)
@@ -399,6 +668,217 @@ static void test_block(void)
     }
 }
 
+/* ------------------------------------------------------------ frame offset registers */
+#define FRAME_REF0 1 /* cem_blk_frame_state(): a reference window 0 stored */
+
+/* The copies of the offset test: copy 1 is copy 0 plus a small difference, so that the
+ * correction moves the noise level by several converter steps. */
+static int ofs_x0_i(int k)
+{
+    return 2000 + k;
+}
+
+static int ofs_x0_q(int k)
+{
+    return -1000 + 3 * k;
+}
+
+static int ofs_x1_i(int k)
+{
+    return ofs_x0_i(k) + 10 + k % 5;
+}
+
+static int ofs_x1_q(int k)
+{
+    return ofs_x0_q(k) - 20 + k % 3;
+}
+
+/* A clock with no value and a pulse. */
+static void pulse(int cfo, int cfo_valid, int enable)
+{
+    clk_ofs(0, 0, 0, 0, 0, 0, 0, 0, 2, 0, 0, 0, 0, 0, 1, cfo, cfo_valid, enable);
+}
+
+static int levels_equal(const int *a, const int *b)
+{
+    return a[0] == b[0] && a[1] == b[1] && a[2] == b[2];
+}
+
+/* The three registers of section "Frame offset" against the clocks of section
+ * "Schedule": a value taken at the input in clock t is in S0 in t + 1 and in S5 in
+ * t + 6; the quality strobe 12 clocks after the last bin is taken. */
+static void test_ofs(void)
+{
+    const int exp = 3;
+    int in_ready, ld_ready, complete, count, busy;
+    int k, fs_before, frame_before = 0, est_before[8], est_after[8];
+    int want[4][3], got[3], got2[3], qv, nb, sum_n, sum_ec, n_act = 0, frame_at_q = -1, est_at_q = -1;
+    long long t0, c_last = 0, q_at = -1, sx = 0, sn = 0, sum_sx, sum_sn, adv_low;
+    /* h of the test's offsets, each within 352 of a whole spacing: the table's entries,
+     * cfo +-64 HW[16], 96 HW[24], 130 HW[32], 1 and -3 HW[0] */
+    const int h_cfo64 = 4825, h_cfo96 = 4402, h_cfo130 = 220, h_hw0 = 6;
+    const int hs[4] = {h_cfo64, h_cfo96, h_cfo130, 0};
+    cem_blk_cover_clear();
+    cem_blk_reset();
+    check(cem_blk_pending_h() == 0 && cem_blk_frame_h() == 0 && cem_blk_est_h() == 0,
+          "h registers 0 after reset", cem_blk_pending_h(), cem_blk_frame_h());
+    /* a table of one magnitude on bins 1 .. 400 */
+    t0 = cem_blk_clock();
+    for (k = 1; k <= 400 && cem_blk_clock() - t0 < 40000;) {
+        cem_blk_ctl(&in_ready, &ld_ready, &complete, &count, &busy);
+        if (ld_ready) {
+            clk(0, 0, 0, 0, 0, 0, 0, 0, 2, 1, 0, k, 4096, (k & 1) ? 4096 : -4096);
+            k++;
+        } else {
+            idle(1);
+        }
+    }
+    idle(40);
+    cem_blk_ctl(&in_ready, &ld_ready, &complete, &count, &busy);
+    check(ld_ready && count == 400, "offset test: 400 bins loaded", ld_ready, count);
+
+    /* pulses outside a frame: the pending h from the next clock on */
+    pulse(64, 1, 1);
+    check(cem_blk_pending_h() == h_cfo64, "pulse, cfo 64: pending h HW[16]", cem_blk_pending_h(), h_cfo64);
+    pulse(64, 0, 1);
+    check(cem_blk_pending_h() == 0, "pulse with cfo_valid low: pending h 0", cem_blk_pending_h(), 0);
+    pulse(-64, 1, 1);
+    check(cem_blk_pending_h() == h_cfo64, "pulse, cfo -64: pending h HW[16]", cem_blk_pending_h(), h_cfo64);
+    pulse(1, 1, 0);
+    check(cem_blk_pending_h() == h_cfo64, "sym_start with enable low is ignored", cem_blk_pending_h(),
+          h_cfo64);
+    check(cem_blk_frame_h() == 0 && cem_blk_est_h() == 0, "no window yet: frame and estimate h 0",
+          cem_blk_frame_h(), cem_blk_est_h());
+
+    /* frame 1, reference window 0: bin 0 taken at the input in clock c opens in c + 1, the
+     * clock of a second pulse (cfo 1, h 6), which waits for the next opening; a third
+     * (cfo 130, h 220) inside the window */
+    clk(1, ofs_x0_i(0), ofs_x0_q(0), 0, 0, 0, 0, exp, 2, 0, 0, 0, 0, 0);
+    fs_before = cem_blk_frame_state();
+    frame_before = cem_blk_frame_h();
+    clk_ofs(1, ofs_x0_i(1), ofs_x0_q(1), 1, 0, 0, 0, exp, 2, 0, 0, 0, 0, 0, 1, 1, 1, 1);
+    check(fs_before != FRAME_REF0 && cem_blk_frame_state() == FRAME_REF0,
+          "reference window 0 opens in the clock after its bin 0 is taken", fs_before, cem_blk_frame_state());
+    check(frame_before == 0 && cem_blk_frame_h() == h_cfo64,
+          "frame h: the pending h standing in the opening clock", frame_before, cem_blk_frame_h());
+    check(cem_blk_pending_h() == h_hw0, "a pulse in the opening clock is pending for the next opening",
+          cem_blk_pending_h(), h_hw0);
+    for (k = 2; k < CEM_N; k++)
+        clk_ofs(1, ofs_x0_i(k), ofs_x0_q(k), k, k == CEM_N - 1, 0, 0, exp, 2, 0, 0, 0, 0, 0, k == 200,
+                130, 1, 1);
+    check(cem_blk_frame_h() == h_cfo64 && cem_blk_pending_h() == h_cfo130,
+          "a pulse inside reference window 0: frame h held", cem_blk_frame_h(), cem_blk_pending_h());
+
+    /* reference window 1: bin 0 taken in clock c0 is in S5 in c0 + 6, where the estimate h
+     * loads; a fourth pulse (cfo 96, h 4402) with the last bin */
+    for (k = 0; k < CEM_N; k++) {
+        const int last = k == CEM_N - 1;
+        const int before = cem_blk_est_h();
+        if (last)
+            c_last = cem_blk_clock();
+        clk_ofs(1, ofs_x1_i(k), ofs_x1_q(k), k, last, 0, 1, exp, 2, 0, 0, 0, 0, 0, last, 96, 1, 1);
+        if (k < 8) {
+            est_before[k] = before;
+            est_after[k] = cem_blk_est_h();
+        }
+        if (k >= 1 && k <= 400) {
+            /* an independent sum over the active bins: equal exponents, no alignment */
+            const long long di = ofs_x1_i(k) - ofs_x0_i(k), dq = ofs_x1_q(k) - ofs_x0_q(k);
+            sx += (long long)ofs_x1_i(k) * ofs_x0_i(k) + (long long)ofs_x1_q(k) * ofs_x0_q(k);
+            sn += di * di + dq * dq;
+            n_act++;
+        }
+    }
+    check(est_after[5] == 0 && est_before[6] == 0 && est_after[6] == h_cfo64,
+          "estimate h loads at the end of the clock bin 0 is in S5", est_after[5], est_after[6]);
+    check(cem_blk_pending_h() == h_cfo96 && cem_blk_frame_h() == h_cfo64,
+          "a pulse with reference window 1's last bin", cem_blk_pending_h(), cem_blk_frame_h());
+    for (k = 0; k < 4; k++)
+        cem_qual_levels(sx, sn, n_act, exp, hs[k], &want[k][0], &want[k][1], &want[k][2]);
+    check(!levels_equal(want[0], want[1]) && !levels_equal(want[0], want[2]) &&
+              !levels_equal(want[0], want[3]) && !levels_equal(want[1], want[3]),
+          "the offset test's levels tell h 4825, 4402, 220, 0 apart", want[0][2], want[3][2]);
+
+    /* frame 2's reference window 0 right behind: it opens in c_last + 2, inside frame 1's
+     * quality sequence, and takes the fourth pulse; frame 1's quality keeps h 4825 */
+    for (k = 0; k < CEM_N; k++) {
+        clk(1, ofs_x0_i(k), ofs_x0_q(k), k, k == CEM_N - 1, 0, 0, exp, 2, 0, 0, 0, 0, 0);
+        if (k == 0)
+            check(cem_blk_frame_h() == h_cfo64, "frame h held until frame 2 opens", cem_blk_frame_h(),
+                  h_cfo64);
+        if (k == 1)
+            check(cem_blk_frame_h() == h_cfo96, "frame 2's opening takes the pulse of the last bin",
+                  cem_blk_frame_h(), h_cfo96);
+        if (q_valid_seen && q_at < 0) {
+            q_at = cem_blk_clock() - 1;
+            frame_at_q = cem_blk_frame_h();
+            est_at_q = cem_blk_est_h();
+            cem_blk_q(&qv, &got[0], &got[1], &got[2], &nb);
+        }
+    }
+    check(q_at == c_last + 12, "offset test: q_valid 12 clocks after the last bin", q_at - c_last, 12);
+    check(frame_at_q == h_cfo96 && est_at_q == h_cfo64, "estimate h held through the quality sequence",
+          frame_at_q,
+          est_at_q);
+    cem_blk_sums(&sum_sx, &sum_sn, &sum_n, &sum_ec);
+    check(sum_sx == sx && sum_sn == sn && sum_n == n_act && sum_ec == exp, "sums of the offset test",
+          sum_sx - sx, sum_sn - sn);
+    check(levels_equal(got, want[0]) && nb == 400, "frame 1's levels with h 4825", got[2], want[0][2]);
+    printf("offset test: SX %lld SN %lld; q_snr %d with h 4825, %d uncorrected\n", sx, sn, got[2],
+           want[3][2]);
+
+    /* frame 2's reference window 1: its estimate takes h 4402 */
+    q_at = -1;
+    for (k = 0; k < CEM_N + 20; k++) {
+        if (k < CEM_N)
+            clk(1, ofs_x1_i(k), ofs_x1_q(k), k, k == CEM_N - 1, 0, 1, exp, 2, 0, 0, 0, 0, 0);
+        else
+            idle(1);
+        if (q_valid_seen && q_at < 0) {
+            q_at = cem_blk_clock() - 1;
+            cem_blk_q(&qv, &got2[0], &got2[1], &got2[2], &nb);
+        }
+    }
+    check(q_at >= 0 && cem_blk_est_h() == h_cfo96, "frame 2's estimate h", q_at, cem_blk_est_h());
+    check(levels_equal(got2, want[1]), "frame 2's levels with h 4402", got2[2], want[1][2]);
+
+    /* the cover points of the sequence: six pulses taken, one ignored, one without an
+     * offset, three inside frame 1, two estimates whose correction moved LG(SN) */
+    check(cem_blk_cover(CEM_CV_PULSE) == 6, "cover: pulses taken", cem_blk_cover(CEM_CV_PULSE), 6);
+    check(cem_blk_cover(CEM_CV_PULSE_IGNORED) == 1, "cover: pulse ignored",
+          cem_blk_cover(CEM_CV_PULSE_IGNORED), 1);
+    check(cem_blk_cover(CEM_CV_PULSE_NOCFO) == 1, "cover: pulse without offset",
+          cem_blk_cover(CEM_CV_PULSE_NOCFO), 1);
+    check(cem_blk_cover(CEM_CV_PULSE_IN_FRAME) == 3, "cover: pulses in a frame",
+          cem_blk_cover(CEM_CV_PULSE_IN_FRAME), 3);
+    check(cem_blk_cover(CEM_CV_CORR) == 2, "cover: correction changes LG(SN)", cem_blk_cover(CEM_CV_CORR), 2);
+
+    /* a pulse while the consumer holds the output (adv low) loads all the same: a payload
+     * window into a held output until adv is low, then a pulse in a clock with adv low */
+    out_ready_cfg = 0;
+    adv_low = cem_blk_cover(CEM_CV_ADV_LOW);
+    for (k = 0; k < 40 && cem_blk_cover(CEM_CV_ADV_LOW) == adv_low;) {
+        cem_blk_ctl(&in_ready, &ld_ready, &complete, &count, &busy);
+        if (in_ready) {
+            clk(1, 5 * k, -k, k, 0, 1, 1, exp, 2, 0, 0, 0, 0, 0);
+            k++;
+        } else {
+            idle(1);
+        }
+    }
+    adv_low = cem_blk_cover(CEM_CV_ADV_LOW);
+    pulse(-3, 1, 1);
+    out_ready_cfg = 1;
+    check(adv_low > 0 && cem_blk_cover(CEM_CV_ADV_LOW) == adv_low + 1, "the pulse clock has adv low", adv_low,
+          cem_blk_cover(CEM_CV_ADV_LOW));
+    /* reset clears all three */
+    check(cem_blk_pending_h() == h_hw0 && cem_blk_frame_h() == h_cfo96 && cem_blk_est_h() == h_cfo96,
+          "h registers before reset", cem_blk_pending_h(), cem_blk_est_h());
+    cem_blk_reset();
+    check(cem_blk_pending_h() == 0 && cem_blk_frame_h() == 0 && cem_blk_est_h() == 0,
+          "reset clears the h registers", cem_blk_pending_h(), cem_blk_frame_h() + cem_blk_est_h());
+}
+
 int main(int argc, char **argv)
 {
     const char *cases = argc > 1 ? argv[1] : CASES_DEFAULT;
@@ -411,7 +891,10 @@ int main(int argc, char **argv)
     test_log();
     test_recip();
     test_est();
+    test_share();
+    test_corr();
     test_block();
+    test_ofs();
     printf("ce_model_self: %lld checks, %d failed\n", n_check, n_fail);
     if (n_fail == 0) {
         printf("TEST PASSED\n");

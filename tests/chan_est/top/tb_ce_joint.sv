@@ -6,7 +6,7 @@
 // NMSE against the true channel (double-precision estimator), the SNR estimate against
 // the truth, and the first four payload symbols equalized by chan_est's estimate, QPSK
 // decisions on every active subcarrier. +pulse=vs: volley_sync's pulse and offset drive
-// the framer; +pulse=truth: the bench drives them from the generator's truth.
+// the framer and chan_est; +pulse=truth: the bench drives them from the generator's truth.
 
 module tb_ce_joint
   import vsm_dpi_pkg::*;
@@ -24,8 +24,12 @@ module tb_ce_joint
   localparam int B_OFF = int'(FF_CFG.cp_backoff) < CP_LEN ? int'(FF_CFG.cp_backoff) : CP_LEN;
   localparam int N_PAYLOAD = 4;  // payload symbols a frame, all scored
   localparam int THRESH = 128;
-  localparam real FRAME_RMS = 300.0;
+  localparam real FRAME_RMS = 300.0;  // LSB rms per component; a case's rms= overrides it
   localparam real SPACING_LSB = 65536.0;  // cfo LSB per subcarrier spacing
+  localparam int SPACING_HALF = 32768;  // half a spacing in cfo LSB
+  // the correction's table near a whole spacing: |m| below NEAR_LIM, one entry per four m
+  localparam int NEAR_LIM = 352;
+  localparam int NEAR_SHIFT = 2;
   localparam real CFO_LSB_CYCLES = 1.0 / 33554432.0;  // 2^-25 cycles per sample
   localparam int REF_MAG = 8192;  // |component| of the loaded reference C_R
   localparam real NMSE_TARGET_DB = -32.0;  // specification, "Targets", at 30 dB
@@ -59,6 +63,7 @@ module tb_ce_joint
   logic                                sym_start;
   logic signed [    vs_pkg::CFO_W-1:0] cfo;
   logic                                cfo_valid;
+  logic                                chain_enable;
   logic                                tr_sym_start;
   logic signed [    vs_pkg::CFO_W-1:0] tr_cfo;
   logic                                ff_valid;
@@ -115,6 +120,8 @@ module tb_ce_joint
   assign sym_start = pulse_from_vs ? vs_sym_start : tr_sym_start;
   assign cfo = pulse_from_vs ? vs_cfo : tr_cfo;
   assign cfo_valid = pulse_from_vs ? vs_cfo_valid : 1'b1;
+  // the framer's enable_i, tied high; chan_est reads the framer's inputs on the same nets
+  assign chain_enable = 1'b1;
 
   volley_sync vs (
       .clk        (clk),
@@ -148,7 +155,7 @@ module tb_ce_joint
       .sym_start_i  (sym_start),
       .cfo_i        (cfo),
       .cfo_valid_i  (cfo_valid),
-      .enable_i     (1'b1),
+      .enable_i     (chain_enable),
       .ref_windows_i(2'd2),
       .sym_count_i  (sym_count),
       .inverse_i    (1'b0),
@@ -190,6 +197,10 @@ module tb_ce_joint
       .in_index_i      (ff_index),
       .in_exp_i        (ff_exp),
       .ref_windows_i   (2'd2),
+      .sym_start_i     (sym_start),
+      .cfo_i           (cfo),
+      .cfo_valid_i     (cfo_valid),
+      .enable_i        (chain_enable),
       .ld_valid_i      (ld_valid),
       .ld_ready_o      (ld_ready),
       .ld_clear_i      (ld_clear),
@@ -258,6 +269,7 @@ module tb_ce_joint
   int n_pulses = 0;
   int pulse_s0 = -1;
   int pulse_cfo = 0;
+  bit pulse_cfo_valid = 1'b0;
   int truth_s0 = -1;
   longint tr_pulse_clock = -1;
   // chan_est's output windows of the frame, and its quality
@@ -267,6 +279,7 @@ module tb_ce_joint
   bit q_seen = 1'b0;
   int q_snr_seen = 0;
   int q_bins_seen = 0;
+  int q_h_seen = 0;  // the model's estimate h at the quality strobe
   // the preamble: element C's symbols, the same in every frame
   int c_bits[N];
   bit have_c = 1'b0;
@@ -337,6 +350,9 @@ module tb_ce_joint
     bit v_ld;
     load_xfer_t x;
     bit ready_now;
+    bit sym_now;
+    int cfo_now;
+    bit cfo_valid_now;
     if (clock_count > MAX_CLOCKS) begin
       $display("TEST FAILED: watchdog, %0d clocks", clock_count);
       $fatal(1, "watchdog");
@@ -345,13 +361,15 @@ module tb_ce_joint
     if (rst_n && sym_start === 1'b1) begin
       int s0 = strobe_clock <= clock_count - 2 ? strobe_pos : prev_strobe_pos;
       n_pulses++;
-      pulse_s0  = s0;
+      pulse_s0 = s0;
       pulse_cfo = int'(cfo);
+      pulse_cfo_valid = cfo_valid === 1'b1;
     end
     if (rst_n && q_valid === 1'b1) begin
       q_seen = 1'b1;
       q_snr_seen = int'(q_snr);
       q_bins_seen = int'(q_bins);
+      q_h_seen = cem_blk_est_h();
     end
     ready_now = ready_pct >= 100 || cem_rng_range(0, 99) < ready_pct;
     if (rst_n && out_valid === 1'b1 && ready_now) take_output();
@@ -372,6 +390,11 @@ module tb_ce_joint
     smp_q = word[23:12];
     // the bench's pulse: frame cycle 1 of the true s0
     tr_sym_start = clock_count == tr_pulse_clock;
+    // the framer's pulse and offset in this clock, from their sources (the nets follow
+    // only after this function returns)
+    sym_now = pulse_from_vs ? vs_sym_start === 1'b1 : tr_sym_start;
+    cfo_now = pulse_from_vs ? int'(vs_cfo) : int'(tr_cfo);
+    cfo_valid_now = pulse_from_vs ? vs_cfo_valid === 1'b1 : 1'b1;
     // load port and consumer
     ldr.drive(rst_n && ld_ready === 1'b1, v_ld, x);
     ld_valid = v_ld;
@@ -383,7 +406,8 @@ module tb_ce_joint
     if (rst_n)
       cem_blk_step(int'(ff_valid === 1'b1), int'($signed(ff_i)), int'($signed(ff_q)), int'(ff_bin),
                    int'(ff_last), int'(ff_kind), int'(ff_index), int'(ff_exp), 2, int'(v_ld),
-                   int'(x.clear), x.bin, x.a, x.b, int'(ready_now), 0);
+                   int'(x.clear), x.bin, x.a, x.b, int'(ready_now), 0, int'(sym_now), cfo_now,
+                   int'(cfo_valid_now), int'(chain_enable === 1'b1));
     clock_count++;
   endfunction
 
@@ -443,13 +467,15 @@ module tb_ce_joint
   // ---------------------------------------------------------------- case list
   // One frame a line: its seed name, then optional key=value fields: cfo= (spacings,
   // else drawn from the name in -3.5 .. +3.5), snr= (dB, default 30), taps= (1 .. 4,
-  // else drawn from the name). A name starting with "reset-" is cut by a reset of the
-  // three blocks inside element C and not scored.
+  // else drawn from the name), rms= (the generator's LSB rms per component, default
+  // FRAME_RMS). A name starting with "reset-" is cut by a reset of the three blocks
+  // inside element C and not scored.
   string names[$];
   real cfo_fixed[$];
   bit cfo_given[$];
   real snr_of[$];
   int taps_of[$];
+  real rms_of[$];
 
   task automatic read_list(input string list);
     string dir;
@@ -482,12 +508,14 @@ module tb_ce_joint
       cfo_fixed.push_back(0.0);
       snr_of.push_back(30.0);
       taps_of.push_back(0);
+      rms_of.push_back(FRAME_RMS);
       for (int k = 1; k < tok.size(); k++) begin
         if ($sscanf(tok[k], "cfo=%f", value) == 1) begin
           cfo_given[$] = 1'b1;
           cfo_fixed[$] = value;
         end else if ($sscanf(tok[k], "snr=%f", value) == 1) snr_of[$] = value;
         else if ($sscanf(tok[k], "taps=%d", ivalue) == 1) taps_of[$] = ivalue;
+        else if ($sscanf(tok[k], "rms=%f", value) == 1 && value > 0.0) rms_of[$] = value;
         else $fatal(1, "TEST FAILED: %s: unparsed field %s", path, tok[k]);
       end
     end
@@ -506,6 +534,7 @@ module tb_ce_joint
   int n_nmse_ok = 0;
   int n_snr_ok = 0;
   int n_snr_scored = 0;
+  int n_h_table = 0;  // frames whose h comes from the near-whole-spacing table
   real nmse_sum_db = 0.0;
   real nmse_worst_db = -999.0;
   real snr_err_worst = 0.0;
@@ -521,6 +550,7 @@ module tb_ce_joint
         {name, "/cfo"}
     )) / 4294967296.0;
     real snr_db = snr_of[fi];
+    real rms = rms_of[fi];
     int lead_in = 300 + int'(vsm_seed({name, "/lead-in"}) % 1201);
     int n_taps = taps_of[fi] > 0 ? taps_of[fi] : 1 + int'(vsm_seed({name, "/taps"}) % 4);
     int truth_b;
@@ -543,7 +573,7 @@ module tb_ce_joint
     string reason = "";
     window_t est;
     for (int k = 0; k < CEM_NCNT; k++) ev0[k] = int'(counts[k]);
-    frame_len = vsm_gen_frame(seed, snr_db, cfo_set, FRAME_RMS, lead_in, N_PAYLOAD, n_taps);
+    frame_len = vsm_gen_frame(seed, snr_db, cfo_set, rms, lead_in, N_PAYLOAD, n_taps);
     if (frame_len <= 0) begin
       fail($sformatf("%s: no frame generated", name));
       return;
@@ -632,8 +662,7 @@ module tb_ce_joint
       cem_truth_tap(d, tr, ti);
     end
     for (int k = 0; k < N; k++) cem_truth_sym(k, c_bits[k]);
-    cem_truth_frame(FRAME_RMS * $sqrt(2.0), f_true, f_est, longint'(truth_b), longint'(b_est),
-                    B_OFF);
+    cem_truth_frame(rms * $sqrt(2.0), f_true, f_est, longint'(truth_b), longint'(b_est), B_OFF);
     for (int k = 0; k < N; k++) begin
       real y0r, y0i, y1r, y1i, yr, yi, cr, ci, cc, hr, hi, er, ei;
       real scale = 2.0 ** est.exponent;
@@ -671,6 +700,26 @@ module tb_ce_joint
     snr_est  = real'(q_snr_seen) / 16.0;
     if (!q_seen) reason = {reason, reason.len() > 0 ? ", " : "", "no quality strobe"};
     else begin
+      // the correction's h, of the frame's pulse (chan_est specification, "Bit-true
+      // arithmetic", the framer's share of D): near a whole spacing the table's entry of
+      // |m|, m the offset's low 16 bits signed; elsewhere f (128 - f) of the step
+      // fraction f, the low 7 bits
+      int step_f = pulse_cfo & 127;
+      int frac_m = pulse_cfo & 16'hffff;
+      int h_due;
+      if (frac_m >= SPACING_HALF) frac_m -= 2 * SPACING_HALF;
+      if (frac_m < 0) frac_m = -frac_m;
+      h_due = frac_m < NEAR_LIM ? cem_hw_near(frac_m >> NEAR_SHIFT) : step_f * (128 - step_f);
+      if (!pulse_cfo_valid) h_due = 0;
+      else if (frac_m < NEAR_LIM) n_h_table++;
+      if (q_h_seen != h_due)
+        fail($sformatf(
+             "%s: the model's estimate h %0d, the frame's offset %0d gives %0d",
+             name,
+             q_h_seen,
+             pulse_cfo,
+             h_due
+             ));
       n_snr_scored++;
       if ((snr_est - snr_true) > snr_err_worst || (snr_true - snr_est) > snr_err_worst)
         snr_err_worst = snr_est > snr_true ? snr_est - snr_true : snr_true - snr_est;
@@ -737,10 +786,11 @@ module tb_ce_joint
     if (snr_db == NMSE_SNR_DB) n_dec_scored++;
     if (reason.len() > 0) misses.push_back($sformatf("%s: %s", name, reason));
     $display(
-        "ce_joint %s: snr %.1f dB, offset %.3f sp, %0d taps | timing %0d, offset error %.5f sp | NMSE %.2f dB | SNR est %.2f dB, truth %.2f dB (error %.2f) | decisions %0d errors of %0d, EVM %.1f dB | %s",
-        name, snr_db, vsm_gen_cfo(), n_taps, tau, (f_est - f_true) * real'(N), nmse_db, snr_est,
-        snr_true, snr_est - snr_true, dec_errors, n_dec, 10.0 * $log10
-        (evm_sum / real'(n_dec > 0 ? 2 * n_dec : 1) + 1e-30), reason.len() == 0 ? "ok" : reason);
+        "ce_joint %s: snr %.1f dB, rms %.0f, offset %.8f sp (fraction %0d/65536, step fraction %0d/128, h %0d), %0d taps | timing %0d, offset error %.5f sp | NMSE %.2f dB | SNR est %.2f dB, truth %.2f dB (error %.2f) | decisions %0d errors of %0d, EVM %.1f dB | %s",
+        name, snr_db, rms, vsm_gen_cfo(), int'($signed(16'(pulse_cfo))), pulse_cfo & 127, q_h_seen,
+        n_taps, tau, (f_est - f_true) * real'(N), nmse_db, snr_est, snr_true, snr_est - snr_true,
+        dec_errors, n_dec, 10.0 * $log10(evm_sum / real'(n_dec > 0 ? 2 * n_dec : 1) + 1e-30),
+        reason.len() == 0 ? "ok" : reason);
   endtask
 
   // ---------------------------------------------------------------- main
@@ -803,8 +853,11 @@ module tb_ce_joint
           lvl_worst[lvl],
           SNR_TOL_DB
       );
+    $display("ce_%s: %0d frames with h from the near-whole-spacing table", test_name, n_h_table);
     foreach (misses[k]) $display("miss: %s", misses[k]);
     if (n_scored == 0) fail("no frame scored");
+    // the SNR list holds frames near a whole spacing, where the table's h applies
+    if (test_name == "snr" && n_h_table == 0) fail("no frame with h from the table");
     // Each half of the joint test scores at least 25 frames at 30 dB (50 in all).
     if (test_name == "joint" && n_dec_scored < 25) fail("fewer than 25 frames scored at 30 dB");
     if (n_nmse_ok != n_nmse_scored) fail("NMSE above its target in a frame at 30 dB");

@@ -1,7 +1,7 @@
 // chan_est top-level bench (chan_est specification, "Verification"): the whole block
 // against the clock-by-clock reference model, every output compared in every clock;
-// the stream, load and consumer drivers draw from the model's PRNG on named seeds.
-// +test= frames, errors, stall, reset, load, rate, random or clear.
+// the stream, load, consumer and offset drivers draw from the model's PRNG on named
+// seeds. +test= frames, errors, stall, reset, load, rate, random, clear or offset.
 
 module tb_ce_top
   import cem_dpi_pkg::*;
@@ -23,6 +23,32 @@ module tb_ce_top
   localparam int CLEAR_STALL_CLKS = 200;  // consumer stall over an estimate's last bins
   localparam int CLEAR_CASES = 12;  // eleven estimates checked, one cut by a reset
   localparam int CLEAR_GAP_PCT = 10;  // idle clocks in the stream, one case
+  localparam real OFS_RATIO_MIN = 0.5e-5;  // SN / SX of the offset test's copies
+  localparam real OFS_RATIO_MAX = 6e-5;
+  // A correction moves SN_c by dh 2^-27 SX; at a tenth of SN or more the converter's
+  // result moves (0.15 octave, six or more mantissa cells); the copies aim at an eighth.
+  localparam real OFS_TELL = 0.1;
+  localparam real OFS_AIM = 8.0;
+  // SN / SX at least this times a correction's share leaves SN_c above 0, at most this
+  // times it clamps SN_c, with the spread of SN over a frame (a few per cent) to spare
+  localparam real OFS_UNCLAMPED = 1.25;
+  localparam real OFS_CLAMPED = 0.8;
+  localparam int OFS_NOISE_PULSE_PCT = 2;  // sym_start_i high with enable_i low, per clock
+  localparam int OFS_WAIT_MAX = 200_000;
+  localparam int F_REF0 = 1;  // the model's frame state with reference window 0 stored
+  // the offset test's case groups
+  localparam int G_RESET = 0;
+  localparam int G_FRAC = 1;
+  localparam int G_NOCFO = 2;
+  localparam int G_ENABLE = 3;
+  localparam int G_IN_FRAME = 4;
+  localparam int G_OPEN = 5;
+  localparam int G_QSEQ = 6;
+  localparam int G_TWO = 7;
+  localparam int G_STALL = 8;
+  localparam int G_LOST = 9;
+  localparam int G_NEAR = 10;
+  localparam int OFS_GROUPS = 11;
 
   // ---------------------------------------------------------------- signals
   logic                                clk;
@@ -37,6 +63,10 @@ module tb_ce_top
   logic        [    ce_pkg::IDX_W-1:0] in_index;
   logic        [ ce_pkg::IN_EXP_W-1:0] in_exp;
   logic        [                  1:0] ref_windows;
+  logic                                sym_start;
+  logic signed [    ce_pkg::CFO_W-1:0] cfo;
+  logic                                cfo_valid;
+  logic                                enable;
   logic                                ld_valid;
   logic                                ld_ready;
   logic                                ld_clear;
@@ -81,6 +111,10 @@ module tb_ce_top
       .in_index_i      (in_index),
       .in_exp_i        (in_exp),
       .ref_windows_i   (ref_windows),
+      .sym_start_i     (sym_start),
+      .cfo_i           (cfo),
+      .cfo_valid_i     (cfo_valid),
+      .enable_i        (enable),
       .ld_valid_i      (ld_valid),
       .ld_ready_o      (ld_ready),
       .ld_clear_i      (ld_clear),
@@ -167,6 +201,51 @@ module tb_ce_top
   clear_check clc;
   bit clear_on = 1'b0;
   int clear_cases = 0;
+  // the frame offset: the pulse of the next clock, the bench's own pending and frame h
+  // (chan_est specification, "Schedule", Frame offset), the windows sent and the two-copy
+  // estimates whose quality is due
+  bit ofs_on = 1'b0;  // the offset test's checks of each quality strobe
+  bit ofs_noise = 1'b0;  // offset, flags and ignored pulses drawn at random between pulses
+  bit ofs_strict = 1'b0;  // every reference 0 opens in the clock after its bin 0 is taken
+  bit pulse_req = 1'b0;
+  int pulse_cfo;
+  bit pulse_valid;
+  bit pulse_enable;
+  int ofs_pending_h = 0;
+  int ofs_frame_h = 0;
+  bit ofs_model_differs = 1'b0;
+  longint taken_clock = -1;  // the clock of in_val_now, when taken
+  longint ofs_pulse_clock = -1;
+  longint ofs_ref0_taken = -1;  // the clock reference 0's bin 0 was taken
+  longint ofs_open_clock = -1;  // the clock the latest reference 0 opened
+  int ofs_f_before;
+  longint ofs_again_before;
+  longint ofs_est2_before;
+  ofs_frame ofs_ref0_q[$];  // reference windows sent, until their bin 0 is taken
+  ofs_frame ofs_ref1_q[$];
+  ofs_frame ofs_x0_in;  // the frame of the latest reference 0 and 1 whose bin 0 was taken
+  ofs_frame ofs_x1_in;
+  ofs_frame ofs_x0_stored;  // the frame of the reference 0 stored at its opening
+  ofs_est ofs_est_q[$];
+  int ofs_g_due[OFS_GROUPS];
+  int ofs_g_est[OFS_GROUPS];
+  int ofs_g_visible[OFS_GROUPS];
+  int ofs_g_decoy[OFS_GROUPS];
+  int ofs_g_told[OFS_GROUPS];
+  int ofs_g_clamp[OFS_GROUPS];
+  string ofs_g_name[OFS_GROUPS] = '{
+      "no pulse since reset, a reset after a pulse",
+      "step fractions, negative and extreme offsets",
+      "offset not valid at the pulse",
+      "pulse with enable low",
+      "pulse inside a frame",
+      "pulse at the opening of reference 0",
+      "pulse in the quality sequence",
+      "two pulses before a reference 0",
+      "consumer stalls",
+      "reference window 1 lost",
+      "offsets near a whole spacing (the table HW), the extremes"
+  };
 
   function automatic void fail(input string msg);
     n_errors++;
@@ -266,6 +345,7 @@ module tb_ce_top
       if (lat > worst_q_lat) worst_q_lat = lat;
     end
     for (int k = 0; k < CEM_NCNT; k++) if (cem_blk_count(k) > 0) ev_seen[k] = 1'b1;
+    if (ofs_on && rst_n && q_valid === 1'b1) ofs_check_q();
     if (clear_on) begin
       if (clock_count > CLEAR_MAX_CLOCKS) begin
         $display("TEST FAILED: watchdog, %0d clocks", clock_count);
@@ -279,7 +359,9 @@ module tb_ce_top
     ready_now = cons.ready();
     monitor(ready_now);
     in_taken_now = v_in && rst_n && in_ready === 1'b1;
-    in_val_now = v;
+    in_val_now   = v;
+    if (in_taken_now) taken_clock = clock_count;
+    ofs_inputs(1'b0);
     ld_taken_now = v_ld && rst_n && ld_ready === 1'b1;
     ld_val_now = x;
     in_valid = v_in;
@@ -328,9 +410,13 @@ module tb_ce_top
                       int'(out_i), int'(out_q), out_last === 1'b1, int'(out_kind), int'(out_index),
                       int'(out_exp), out_mask === 1'b1, q_valid === 1'b1, int'(q_signal),
                       int'(q_noise), int'(q_snr), int'(q_bins));
-    if (rst_n)
+    if (rst_n) begin
+      ofs_before_step();
       cem_blk_step(int'(v_in), v.i, v.q, v.bin, int'(v.last), int'(v.kind), v.index, v.exponent,
-                   nref, int'(v_ld), int'(x.clear), x.bin, x.a, x.b, int'(ready_now), int'(clr));
+                   nref, int'(v_ld), int'(x.clear), x.bin, x.a, x.b, int'(ready_now), int'(clr),
+                   int'(sym_start), int'(cfo), int'(cfo_valid), int'(enable));
+      ofs_after_step();
+    end
     if (clear_on && rst_n) begin
       clc.after_step(clock_count);
       foreach (clc.errs[k]) fail(clc.errs[k]);
@@ -339,28 +425,48 @@ module tb_ce_top
     clock_count++;
   endfunction
 
-  task automatic clocks(input int count);
-    repeat (count) begin
-      @(negedge clk);
+  // One clock process runs tick() at every negative edge once reset_block has released
+  // the reset (it also releases it), and the scenarios wait for it: a single call site
+  // keeps the simulator from copying tick() into every scenario, which made the bench's
+  // C++ too large to compile in reasonable time.
+  event ticked;
+  bit   ticking = 1'b0;
+  bit   release_next = 1'b0;
+  always @(negedge clk) begin
+    if (release_next) begin
+      rst_n = 1'b1;
+      release_next = 1'b0;
+      ticking = 1'b1;
       tick();
+      ->ticked;
+    end else if (ticking) begin
+      tick();
+      ->ticked;
     end
+  end
+
+  task automatic clocks(input int count);
+    repeat (count) @(ticked);
   endtask
 
   // Reset in operation: rst_n low for a few clocks at a negative edge (the block resets
   // at once, the model with it); the drivers keep what they offer.
   task automatic reset_block(input int length);
+    ticking = 1'b0;
     @(negedge clk);
     rst_n = 1'b0;
     cem_blk_reset();
+    ofs_reset();
     #1;
     tick_in_reset();
     repeat (length - 1) begin
       @(negedge clk);
       tick_in_reset();
     end
-    @(negedge clk);
-    rst_n = 1'b1;
-    tick();
+    // past this edge, so that the clock process releases the reset at the next one
+    #1;
+    release_next = 1'b1;
+    @(ticked);
     mon_n = 0;
     t_ref1_last = -1;
   endtask
@@ -377,6 +483,7 @@ module tb_ce_top
     in_valid  = v_in;
     ld_valid  = v_ld;
     out_ready = cons.ready();
+    ofs_inputs(1'b1);
     clock_count++;
   endfunction
 
@@ -1057,6 +1164,785 @@ module tb_ce_top
     nref = 2;
   endtask
 
+  // ---------------------------------------------------------------- frame offset
+  // The offset inputs of a clock: a pulse asked for, else no pulse (sym_start_i low,
+  // enable_i high) or, in the offset test, a random offset and flags with now and then
+  // sym_start_i high and enable_i low; in reset, pulses that the reset must ignore.
+  function automatic void ofs_inputs(input bit in_reset);
+    if (!in_reset && pulse_req) begin
+      sym_start = 1'b1;
+      cfo = pulse_cfo[ce_pkg::CFO_W-1:0];
+      cfo_valid = pulse_valid;
+      enable = pulse_enable;
+      pulse_req = 1'b0;
+      ofs_pulse_clock = clock_count;
+    end else if (ofs_noise) begin
+      int wander = cem_rng_range(CFO_MIN, CFO_MAX);
+      cfo = wander[ce_pkg::CFO_W-1:0];
+      cfo_valid = cem_rng_range(0, 1) != 0;
+      if (in_reset) begin
+        sym_start = cem_rng_range(0, 1) != 0;
+        enable = 1'b1;
+      end else begin
+        sym_start = cem_rng_range(0, 99) < OFS_NOISE_PULSE_PCT;
+        enable = sym_start ? 1'b0 : cem_rng_range(0, 1) != 0;
+      end
+    end else begin
+      sym_start = 1'b0;
+      cfo = '0;
+      cfo_valid = 1'b0;
+      enable = 1'b1;
+    end
+  endfunction
+
+  // Reset: pending and frame h are 0, no reference 0 stored, no quality due.
+  function automatic void ofs_reset();
+    if (ofs_on && ofs_est_q.size() != 0)
+      fail("a reset with a quality strobe of the offset test due");
+    ofs_est_q.delete();
+    ofs_pending_h = 0;
+    ofs_frame_h   = 0;
+    ofs_x0_stored = null;
+  endfunction
+
+  function automatic void ofs_before_step();
+    ofs_f_before = cem_blk_frame_state();
+    ofs_again_before = cem_blk_cover(CEM_CV_REF0_AGAIN);
+    ofs_est2_before = cem_blk_cover(CEM_CV_EST2);
+  endfunction
+
+  // After the model's step: the registers of "Frame offset" from the pulses the bench
+  // drove and the openings of this clock (a reference 0 takes the pending h standing in
+  // its opening clock, a pulse loads the pending h at the end of its clock), against the
+  // model's; a two-copy estimate opened takes the frame h, its quality then due.
+  function automatic void ofs_after_step();
+    bit store_open = cem_blk_frame_state() == F_REF0 && (ofs_f_before != F_REF0 || cem_blk_cover(
+        CEM_CV_REF0_AGAIN
+    ) != ofs_again_before);
+    if (store_open) begin
+      if (ofs_strict && clock_count != ofs_ref0_taken + 1)
+        fail($sformatf(
+             "reference 0 opened %0d clocks after its bin 0 was taken, 1 due with the consumer ready",
+             clock_count - ofs_ref0_taken
+             ));
+      ofs_frame_h = ofs_pending_h;
+      ofs_open_clock = clock_count;
+      ofs_x0_stored = ofs_x0_in;
+    end
+    if (in_taken_now && in_val_now.kind == 1'b0 && in_val_now.bin == 0) begin
+      if (in_val_now.index == 0) begin
+        ofs_ref0_taken = clock_count;
+        ofs_x0_in = ofs_ref0_q.size() > 0 ? ofs_ref0_q.pop_front() : null;
+      end else ofs_x1_in = ofs_ref1_q.size() > 0 ? ofs_ref1_q.pop_front() : null;
+    end
+    if (sym_start === 1'b1 && enable === 1'b1) begin
+      int h = ofs_h(int'(cfo), cfo_valid === 1'b1);
+      if (cem_corr_h(int'(cfo), int'(cfo_valid)) != h)
+        fail($sformatf(
+             "the model's h of offset %0d (valid %b): %0d, by its definition %0d",
+             int'(cfo),
+             cfo_valid,
+             cem_corr_h(
+                 int'(cfo), int'(cfo_valid)
+             ),
+             h
+             ));
+      ofs_pending_h = h;
+    end
+    if (ofs_on && cem_blk_cover(CEM_CV_EST2) != ofs_est2_before) begin
+      if (ofs_x0_stored == null || ofs_x1_in == null)
+        fail("a two-copy estimate of windows the offset test did not send");
+      else begin
+        ofs_est est = new();
+        est.f0 = ofs_x0_stored;
+        est.f1 = ofs_x1_in;
+        est.h = ofs_frame_h;
+        est.open_clock = clock_count;
+        ofs_est_q.push_back(est);
+      end
+    end
+    // reported in the first clock of a disagreement
+    if (cem_blk_pending_h() != ofs_pending_h || cem_blk_frame_h() != ofs_frame_h) begin
+      if (!ofs_model_differs)
+        fail($sformatf(
+             "the model's pending h %0d and frame h %0d; from the pulses and openings %0d and %0d",
+             cem_blk_pending_h(),
+             cem_blk_frame_h(),
+             ofs_pending_h,
+             ofs_frame_h
+             ));
+      ofs_model_differs = 1'b1;
+    end else ofs_model_differs = 1'b0;
+  endfunction
+
+  // Copies made to tell h from another h: unless both clamp, a difference of the two
+  // corrections of a tenth of SN or more must move the converter's result.
+  function automatic void ofs_tell(input string label, input int h, input int other,
+                                   input longint sx, input longint sn, input bit differ);
+    real ratio = sx > 0 ? real'(sn) / real'(sx) : 0.0;
+    int  dh = h > other ? h - other : other - h;
+    bit  both_zero = ofs_sn_corr(sx, sn, h) == 0 && ofs_sn_corr(sx, sn, other) == 0;
+    if (dh > 0 && !both_zero && real'(dh) * OFS_SX_PER_H >= OFS_TELL * ratio && !differ)
+      fail($sformatf(
+           "%s: h %0d and %0d give the same quality at SN / SX %.3g: the case cannot tell them apart",
+           label,
+           h,
+           other,
+           ratio
+           ));
+  endfunction
+
+  // A quality strobe: the values expected from the bench's h and the sums of the copies
+  // it sent, against the block's; the same sums with h = 0 and with the case's decoy h
+  // show whether the correction was visible.
+  function automatic void ofs_check_q();
+    ofs_est est;
+    longint sx;
+    longint sn;
+    longint snc;
+    int n;
+    int ec;
+    int sig;
+    int noise;
+    int snr;
+    int sig0;
+    int noise0;
+    int snr0;
+    int group;
+    bit visible;
+    string decoy_txt = "";
+    string clamp_txt = "";
+    if (ofs_est_q.size() == 0) begin
+      fail("a quality strobe with no two-copy estimate of the offset test due");
+      return;
+    end
+    est   = ofs_est_q.pop_front();
+    group = est.f1.group;
+    ofs_sums(est.f0, est.f1, tbl_a, tbl_b, sx, sn, n, ec);
+    snc = ofs_sn_corr(sx, sn, est.h);
+    if (snc != cem_sn_corr(sx, sn, est.h))
+      fail($sformatf("the model's SN_c %0d, by its definition %0d", cem_sn_corr(sx, sn, est.h), snc
+           ));
+    cem_qual_levels(sx, sn, n, ec, est.h, sig, noise, snr);
+    cem_qual_levels(sx, sn, n, ec, 0, sig0, noise0, snr0);
+    if (int'(q_signal) != sig || int'(q_noise) != noise || int'(q_snr) != snr || int'(q_bins) != n)
+      fail($sformatf(
+           "%s: quality signal %0d noise %0d snr %0d bins %0d; from the copies sent with h %0d: %0d %0d %0d %0d",
+           est.f1.label,
+           int'(q_signal),
+           int'(q_noise),
+           int'(q_snr),
+           int'(q_bins),
+           est.h,
+           sig,
+           noise,
+           snr,
+           n
+           ));
+    if (cem_blk_est_h() != est.h)
+      fail($sformatf(
+           "%s: the model's estimate h %0d, the bench's %0d", est.f1.label, cem_blk_est_h(), est.h
+           ));
+    if (est.f1.want_h >= 0 && est.f1.want_h != est.h)
+      fail($sformatf(
+           "%s: the case means h %0d, the pulses and openings gave %0d",
+           est.f1.label,
+           est.f1.want_h,
+           est.h
+           ));
+    ofs_g_est[group]++;
+    visible = snr != snr0 || noise != noise0;
+    if (est.h != 0 && visible) ofs_g_visible[group]++;
+    if (sn > 0 && snc == 0) ofs_g_clamp[group]++;
+    ofs_tell(est.f1.label, est.h, 0, sx, sn, visible);
+    if (est.f1.decoy_h >= 0 && est.f1.decoy_h != est.h) begin
+      int sig_d;
+      int noise_d;
+      int snr_d;
+      bit told;
+      cem_qual_levels(sx, sn, n, ec, est.f1.decoy_h, sig_d, noise_d, snr_d);
+      told = snr != snr_d || noise != noise_d;
+      ofs_g_decoy[group]++;
+      if (told) ofs_g_told[group]++;
+      ofs_tell(est.f1.label, est.h, est.f1.decoy_h, sx, sn, told);
+      decoy_txt = $sformatf("; decoy h %0d: q_snr_o %0d", est.f1.decoy_h, snr_d);
+      if (!told) decoy_txt = {decoy_txt, " (the same)"};
+    end
+    if (sn > 0 && snc == 0) clamp_txt = " (SN_c clamped at 0)";
+    $display(
+        "ce_top_offset: %s: h %0d, SN / SX %.3g (aimed at %.3g), n %0d, Ec %0d: q_snr_o %0d q_noise_o %0d%s; h = 0: %0d %0d%s",
+        est.f1.label, est.h, sx > 0 ? real'(sn) / real'(sx) : 0.0, est.f1.ratio, n, ec, snr, noise,
+        clamp_txt, snr0, noise0, decoy_txt);
+  endfunction
+
+  // A random offset of step fraction frac (cfo mod 128) over the whole 20-bit range, away
+  // from a whole spacing (h = f (128 - f)).
+  function automatic int ofs_cfo(input int frac);
+    int value;
+    do
+    value = cem_rng_range(CFO_MIN / OFS_FRACS, CFO_MAX / OFS_FRACS) * OFS_FRACS + frac;
+    while (ofs_near(
+        value
+    ));
+    return value;
+  endfunction
+
+  // A random offset whose fraction of a spacing (cfo mod 2^16, signed) is m.
+  function automatic int ofs_cfo_near(input int m);
+    int spacings = cem_rng_range(CFO_MIN / OFS_SPACING, CFO_MAX / OFS_SPACING);
+    if (spacings == CFO_MIN / OFS_SPACING && m < 0) spacings++;
+    return spacings * OFS_SPACING + m;
+  endfunction
+
+  // The SN / SX at which the quality tells h from h2 with margin for the draw's spread:
+  // the smaller correction below SN and the larger above it (one clamps), or both below
+  // SN and an eighth of it apart.
+  function automatic void ofs_tell_ranges(input int h, input int h2, output real lo_a,
+                                          output real hi_a, output real lo_b, output real hi_b);
+    real share_lo = real'(h < h2 ? h : h2) * OFS_SX_PER_H;
+    real share_hi = real'(h < h2 ? h2 : h) * OFS_SX_PER_H;
+    lo_a = OFS_UNCLAMPED * share_lo;
+    hi_a = OFS_CLAMPED * share_hi;
+    lo_b = OFS_UNCLAMPED * share_hi;
+    hi_b = OFS_AIM * (share_hi - share_lo);
+  endfunction
+
+  // The frame of a case: copies whose SN / SX lets the quality tell want_h from 0 and
+  // from decoy_h where some SN / SX in range can (with clamp, one at which want_h's
+  // correction exceeds SN, if any); copy 1's exponent above copy 0's in a quarter of the
+  // frames.
+  function automatic ofs_frame ofs_new(input int group, input string label, input int want_h,
+                                       input int decoy_h, input bit clamp);
+    ofs_frame fr = new();
+    real pieces_lo[$];
+    real pieces_hi[$];
+    int others[$];
+    int pick;
+    real lo;
+    real hi;
+    int shift = cem_rng_range(0, 3) == 0 ? cem_rng_range(1, 2) : 0;
+    int exp0 = cem_rng_range(0, 18 - shift);
+    fr.label   = label;
+    fr.group   = group;
+    fr.want_h  = want_h;
+    fr.decoy_h = decoy_h;
+    pieces_lo.push_back(OFS_RATIO_MIN);
+    pieces_hi.push_back(OFS_RATIO_MAX);
+    // the decoy first: where not both can be told, the decoy wins
+    if (decoy_h >= 0 && decoy_h != want_h) others.push_back(decoy_h);
+    if (want_h > 0 && decoy_h != 0) others.push_back(0);
+    foreach (others[k]) begin
+      real tell_lo[2];
+      real tell_hi[2];
+      real next_lo[$];
+      real next_hi[$];
+      ofs_tell_ranges(want_h, others[k], tell_lo[0], tell_hi[0], tell_lo[1], tell_hi[1]);
+      foreach (pieces_lo[p])
+      for (int t = 0; t < 2; t++) begin
+        real cut_lo = pieces_lo[p] > tell_lo[t] ? pieces_lo[p] : tell_lo[t];
+        real cut_hi = pieces_hi[p] < tell_hi[t] ? pieces_hi[p] : tell_hi[t];
+        if (cut_lo < cut_hi) begin
+          next_lo.push_back(cut_lo);
+          next_hi.push_back(cut_hi);
+        end
+      end
+      // an h that nothing in range tells from this one leaves the pieces as they were
+      if (next_lo.size() > 0) begin
+        pieces_lo = next_lo;
+        pieces_hi = next_hi;
+      end
+    end
+    if (clamp) begin
+      real limit = OFS_CLAMPED * real'(want_h) * OFS_SX_PER_H;
+      real next_lo[$];
+      real next_hi[$];
+      foreach (pieces_lo[p])
+      if (pieces_lo[p] < limit) begin
+        next_lo.push_back(pieces_lo[p]);
+        next_hi.push_back(pieces_hi[p] < limit ? pieces_hi[p] : limit);
+      end
+      if (next_lo.size() > 0) begin
+        pieces_lo = next_lo;
+        pieces_hi = next_hi;
+      end
+    end
+    pick = cem_rng_range(0, pieces_lo.size() - 1);
+    lo   = pieces_lo[pick];
+    hi   = pieces_hi[pick];
+    fr.make(tbl_a, tbl_b, lo * $pow(hi / lo, cem_rng_uniform()), exp0, shift);
+    return fr;
+  endfunction
+
+  // A frame's windows into the stream: reference 0 and 1 as asked, payloads 1 .. n.
+  function automatic void ofs_send(input ofs_frame fr, input bit with_ref0, input bit with_ref1,
+                                   input int n_payload);
+    int  vi[N];
+    int  vq[N];
+    real br[N];
+    real bi[N];
+    if (with_ref0) begin
+      push_window(1'b0, 0, fr.e0, fr.x0_i, fr.x0_q);
+      ofs_ref0_q.push_back(fr);
+    end
+    if (with_ref1) begin
+      push_window(1'b0, 1, fr.e1, fr.x1_i, fr.x1_q);
+      ofs_ref1_q.push_back(fr);
+    end
+    if (with_ref0 && with_ref1) ofs_g_due[fr.group]++;
+    for (int p = 0; p < n_payload; p++) begin
+      gen_values(0, br, bi, 0.0, vi, vq);
+      push_window(1'b1, 1 + p, cem_rng_range(0, 18), vi, vq);
+    end
+  endfunction
+
+  // A pulse in the next clock.
+  task automatic ofs_pulse(input int cfo_value, input bit valid = 1'b1, input bit en = 1'b1);
+    pulse_req = 1'b1;
+    pulse_cfo = cfo_value;
+    pulse_valid = valid;
+    pulse_enable = en;
+    clocks(1);
+  endtask
+
+  // Clocks until the value (kind, index, bin) is taken at the input.
+  task automatic ofs_until(input bit kind, input int index, input int bin);
+    longint from = clock_count;
+    while (!(in_taken_now && taken_clock >= from && in_val_now.kind == kind &&
+             in_val_now.index == index && in_val_now.bin == bin) &&
+           clock_count - from < OFS_WAIT_MAX)
+      clocks(1);
+    if (clock_count - from >= OFS_WAIT_MAX)
+      fail($sformatf("value kind %0d index %0d bin %0d never taken", kind, index, bin));
+  endtask
+
+  // The stream idle and the last quality strobe through.
+  task automatic ofs_settle();
+    wait_idle();
+    clocks(Q_LAT_REF + 4);
+  endtask
+
+  // A clear and a full table; the last transfer taken, its entry is written LD_CLKS later.
+  task automatic ofs_load(input int kind);
+    int waited = 0;
+    new_table(kind, 1'b1);
+    wait_ld_idle();
+    while (!(tbl_complete === 1'b1 && ld_ready === 1'b1) && waited < 2 * CEM_LD_CLKS) begin
+      clocks(1);
+      waited++;
+    end
+    if (tbl_complete !== 1'b1) fail("the table not complete after its load");
+  endtask
+
+  task automatic ofs_group_end(input string name, input int group);
+    ofs_settle();
+    $display(
+        "ce_top_offset %s: %s: %0d estimates of %0d due, %0d with the correction visible against h = 0, %0d of %0d told from the decoy h, %0d with SN_c clamped at 0",
+        name, ofs_g_name[group], ofs_g_est[group], ofs_g_due[group], ofs_g_visible[group],
+        ofs_g_told[group], ofs_g_decoy[group], ofs_g_clamp[group]);
+    if (ofs_g_est[group] != ofs_g_due[group])
+      fail($sformatf(
+           "%s: %0d estimates checked, %0d due",
+           ofs_g_name[group],
+           ofs_g_est[group],
+           ofs_g_due[group]
+           ));
+    if (ofs_g_visible[group] == 0)
+      fail($sformatf("%s: no estimate with the correction visible", ofs_g_name[group]));
+    if (ofs_est_q.size() != 0) fail("quality strobes due after the group");
+    for (int k = 0; k < OFS_GROUPS; k++) begin
+      ofs_g_due[k] = 0;
+      ofs_g_est[k] = 0;
+      ofs_g_visible[k] = 0;
+      ofs_g_decoy[k] = 0;
+      ofs_g_told[k] = 0;
+      ofs_g_clamp[k] = 0;
+    end
+  endtask
+
+  // One frame per offset of the list, each pulse while the previous frame's payload
+  // streams. The decoy: near a whole spacing f (128 - f), at the first m outside the
+  // table's last entry, else the previous h for an h of 0 (0 otherwise). SN below the
+  // correction for f 64 and 65 and in a quarter of the others with h of 800 or more.
+  task automatic ofs_run_list(input string name, input int group, input int list[$]);
+    int h_prev = 0;
+    foreach (list[k]) begin
+      int h = ofs_h(list[k], 1'b1);
+      int frac = list[k] & (OFS_FRACS - 1);
+      int m = ofs_m(list[k]);
+      int decoy = h == 0 ? h_prev : 0;
+      bit clamp;
+      if (ofs_near(list[k])) decoy = ofs_h_far(list[k]);
+      else if (m == OFS_NEAR_LIM || m == -OFS_NEAR_LIM)
+        decoy = cem_hw_near((OFS_NEAR_LIM >> OFS_NEAR_SHIFT) - 1);
+      clamp = (!ofs_near(list[k]) && (frac == 64 || frac == 65)) ||
+          (h >= 800 && cem_rng_range(0, 3) == 0);
+      ofs_pulse(list[k]);
+      ofs_send(ofs_new(group, $sformatf("cfo %0d (f %0d, m %0d)", list[k], frac, m), h, decoy, clamp
+               ), 1'b1, 1'b1, 1);
+      ofs_until(1'b0, 1, N - 1);
+      clocks(cem_rng_range(13, 300));
+      h_prev = h;
+    end
+    ofs_group_end(name, group);
+  endtask
+
+  // offset: frames whose copy 1 is copy 0 plus a small perturbation, so that the h taken
+  // from the pulses (chan_est specification, "Bit-true arithmetic", the framer's share of
+  // D; "Schedule", Frame offset) shows in q_noise_o and q_snr_o; every quality strobe
+  // against the one computed from the bench's h and copies.
+  task automatic test_offset(input string name);
+    int cfo_a;
+    int cfo_b;
+    int cfo_c;
+    int cfo_d;
+    int h_a;
+    int h_b;
+    int h_c;
+    int h_d;
+    int list[$];
+    ofs_frame fr;
+    ofs_frame fr2;
+    ofs_on = 1'b1;
+    ofs_noise = 1'b1;
+    ofs_strict = 1'b1;
+    cons.ready_pct = 100;
+    src.gap_pct = 0;
+    src.burst = 1'b1;
+    nref = 2;
+    ofs_load(0);
+    // no pulse since reset; a pulse; a reset between a pulse and the frame; a pulse after
+    // the reset
+    ofs_send(ofs_new(G_RESET, "no pulse since reset", 0, -1, 1'b0), 1'b1, 1'b1, 1);
+    ofs_settle();
+    cfo_a = ofs_cfo(32);
+    ofs_pulse(cfo_a);
+    ofs_send(ofs_new(G_RESET, "f 32 after reset", ofs_h(cfo_a, 1'b1), 0, 1'b0), 1'b1, 1'b1, 1);
+    ofs_settle();
+    cfo_b = ofs_cfo(100);
+    ofs_pulse(cfo_b);
+    clocks(cem_rng_range(1, 200));
+    reset_block(cem_rng_range(1, 3));
+    ofs_load(1);
+    ofs_send(ofs_new(G_RESET, "a reset between the pulse and the frame", 0, ofs_h(cfo_b, 1'b1), 1'b0
+             ), 1'b1, 1'b1, 1);
+    ofs_settle();
+    cfo_c = ofs_cfo(cem_rng_range(20, 108));
+    ofs_pulse(cfo_c);
+    ofs_send(
+        ofs_new(
+        G_RESET, "a pulse after the reset, SN below the correction", ofs_h(cfo_c, 1'b1), 0, 1'b1),
+        1'b1, 1'b1, 1);
+    ofs_group_end(name, G_RESET);
+    ofs_load(0);
+
+    // step fractions 0, 1, 63, 64, 65, 127 and random, positive and negative, away from a
+    // whole spacing; each pulse while the previous frame's payload streams
+    src.gap_pct = 5;
+    src.burst = 1'b0;
+    list = '{
+        ofs_cfo(64),
+        ofs_cfo(0),
+        ofs_cfo(1),
+        ofs_cfo(63),
+        ofs_cfo(65),
+        ofs_cfo(127),
+        ofs_cfo(cem_rng_range(2, 62)),
+        -ofs_cfo(64),
+        -ofs_cfo(0),
+        -ofs_cfo(1),
+        -ofs_cfo(127),
+        ofs_cfo(cem_rng_range(66, 126)),
+        -ofs_cfo(cem_rng_range(0, 127))
+    };
+    ofs_run_list(name, G_FRAC, list);
+    // near a whole spacing (|m| < 352: HW[|m| >> 2]) and the first m outside, both signs,
+    // -1, the largest and the smallest cfo
+    list = '{
+        ofs_cfo_near(48),
+        ofs_cfo_near(0),
+        ofs_cfo_near(1),
+        ofs_cfo_near(3),
+        ofs_cfo_near(4),
+        ofs_cfo_near(32),
+        ofs_cfo_near(-35),
+        ofs_cfo_near(-48),
+        ofs_cfo_near(cem_rng_range(36, 347)),
+        ofs_cfo_near(-cem_rng_range(36, 347)),
+        ofs_cfo_near(351),
+        ofs_cfo_near(352),
+        ofs_cfo_near(-351),
+        ofs_cfo_near(-352),
+        -1,
+        CFO_MAX,
+        CFO_MIN,
+        ofs_cfo_near(250)
+    };
+    ofs_run_list(name, G_NEAR, list);
+    src.gap_pct = 0;
+    src.burst = 1'b1;
+
+    // cfo_valid_i low at the pulse: h 0
+    cfo_a = ofs_cfo(40);
+    ofs_pulse(cfo_a);
+    ofs_send(ofs_new(G_NOCFO, "f 40, valid", ofs_h(cfo_a, 1'b1), 0, 1'b0), 1'b1, 1'b1, 1);
+    ofs_settle();
+    cfo_b = ofs_cfo(90);
+    ofs_pulse(cfo_b, 1'b0);
+    ofs_send(ofs_new(G_NOCFO, "f 90, not valid", 0, ofs_h(cfo_b, 1'b1), 1'b0), 1'b1, 1'b1, 1);
+    ofs_settle();
+    cfo_c = ofs_cfo(10);
+    ofs_pulse(cfo_c);
+    ofs_send(ofs_new(G_NOCFO, "f 10, valid", ofs_h(cfo_c, 1'b1), 0, 1'b0), 1'b1, 1'b1, 1);
+    ofs_settle();
+    cfo_d = ofs_cfo(58);
+    ofs_pulse(cfo_d, 1'b0);
+    ofs_send(ofs_new(G_NOCFO, "f 58, not valid", 0, ofs_h(cfo_d, 1'b1), 1'b0), 1'b1, 1'b1, 1);
+    ofs_group_end(name, G_NOCFO);
+
+    // a pulse with enable_i low is ignored: the previous pulse's h stays
+    cfo_a = ofs_cfo(16);
+    h_a   = ofs_h(cfo_a, 1'b1);
+    ofs_pulse(cfo_a);
+    ofs_send(ofs_new(G_ENABLE, "f 16, enabled", h_a, 0, 1'b0), 1'b1, 1'b1, 1);
+    ofs_settle();
+    cfo_b = ofs_cfo(64);
+    ofs_pulse(cfo_b, 1'b1, 1'b0);
+    ofs_send(ofs_new(G_ENABLE, "f 64 with enable low", h_a, ofs_h(cfo_b, 1'b1), 1'b0), 1'b1, 1'b1,
+             1);
+    ofs_settle();
+    ofs_pulse(ofs_cfo(24), 1'b0, 1'b0);
+    ofs_send(ofs_new(G_ENABLE, "not valid with enable low", h_a, 0, 1'b0), 1'b1, 1'b1, 1);
+    ofs_group_end(name, G_ENABLE);
+
+    // a pulse between reference 0's opening and reference 1, during reference 1, in the
+    // estimate's opening clock: the frame keeps reference 0's h, the next frame takes the
+    // new one; a reference 0 replaced after a pulse takes the newer h
+    cfo_a = ofs_cfo(10);
+    cfo_b = ofs_cfo(60);
+    h_a   = ofs_h(cfo_a, 1'b1);
+    h_b   = ofs_h(cfo_b, 1'b1);
+    ofs_pulse(cfo_a);
+    ofs_send(ofs_new(G_IN_FRAME, "a pulse inside reference 0", h_a, h_b, 1'b0), 1'b1, 1'b1, 1);
+    ofs_until(1'b0, 0, cem_rng_range(1, N - 1));
+    ofs_pulse(cfo_b);
+    ofs_settle();
+    ofs_send(ofs_new(G_IN_FRAME, "the frame after it", h_b, h_a, 1'b0), 1'b1, 1'b1, 1);
+    ofs_settle();
+    cfo_c = ofs_cfo(110);
+    h_c   = ofs_h(cfo_c, 1'b1);
+    ofs_send(ofs_new(G_IN_FRAME, "a pulse inside reference 1", h_b, h_c, 1'b0), 1'b1, 1'b1, 1);
+    ofs_until(1'b0, 1, cem_rng_range(1, N - 1));
+    ofs_pulse(cfo_c);
+    ofs_settle();
+    ofs_send(ofs_new(G_IN_FRAME, "the frame after it", h_c, h_b, 1'b0), 1'b1, 1'b1, 1);
+    ofs_settle();
+    cfo_d = ofs_cfo(30);
+    h_d   = ofs_h(cfo_d, 1'b1);
+    ofs_send(ofs_new(G_IN_FRAME, "a pulse in the estimate's opening clock", h_c, h_d, 1'b0), 1'b1,
+             1'b1, 1);
+    ofs_until(1'b0, 1, 0);
+    ofs_pulse(cfo_d);
+    ofs_settle();
+    cfo_a = ofs_cfo(5);
+    cfo_b = ofs_cfo(50);
+    h_a   = ofs_h(cfo_a, 1'b1);
+    h_b   = ofs_h(cfo_b, 1'b1);
+    ofs_pulse(cfo_a);
+    ofs_send(ofs_new(G_IN_FRAME, "a reference 0 replaced", -1, -1, 1'b0), 1'b1, 1'b0, 0);
+    ofs_until(1'b0, 0, cem_rng_range(1, N - 1));
+    ofs_pulse(cfo_b);
+    ofs_send(ofs_new(G_IN_FRAME, "the reference 0 that replaced it", h_b, h_a, 1'b0), 1'b1, 1'b1,
+             1);
+    ofs_group_end(name, G_IN_FRAME);
+
+    // a pulse in the clock reference 0 opens: the old pending h is the frame's; a pulse in
+    // the clock before it (its bin 0 taken) and in the clock after it
+    cfo_a = ofs_cfo(20);
+    cfo_b = ofs_cfo(70);
+    h_a   = ofs_h(cfo_a, 1'b1);
+    h_b   = ofs_h(cfo_b, 1'b1);
+    ofs_pulse(cfo_a);
+    ofs_send(ofs_new(G_OPEN, "a pulse in the opening clock", h_a, h_b, 1'b0), 1'b1, 1'b1, 1);
+    ofs_until(1'b0, 0, 0);
+    ofs_pulse(cfo_b);
+    if (ofs_open_clock != ofs_pulse_clock)
+      fail($sformatf(
+           "the pulse %0d clocks off reference 0's opening, 0 due", ofs_pulse_clock - ofs_open_clock
+           ));
+    ofs_settle();
+    ofs_send(ofs_new(G_OPEN, "the frame after it", h_b, h_a, 1'b0), 1'b1, 1'b1, 1);
+    ofs_settle();
+    cfo_c = ofs_cfo(12);
+    h_c   = ofs_h(cfo_c, 1'b1);
+    ofs_send(ofs_new(G_OPEN, "a pulse in the clock before the opening", h_c, h_b, 1'b0), 1'b1, 1'b1,
+             1);
+    ofs_pulse(cfo_c);
+    if (ofs_ref0_taken != ofs_pulse_clock)
+      fail("the pulse not in the clock reference 0's bin 0 was taken");
+    ofs_settle();
+    cfo_d = ofs_cfo(8);
+    h_d   = ofs_h(cfo_d, 1'b1);
+    ofs_send(ofs_new(G_OPEN, "a pulse in the clock after the opening", h_c, h_d, 1'b0), 1'b1, 1'b1,
+             1);
+    ofs_until(1'b0, 0, 0);
+    clocks(1);
+    ofs_pulse(cfo_d);
+    if (ofs_pulse_clock != ofs_open_clock + 1) fail("the pulse not in the clock after the opening");
+    ofs_settle();
+    ofs_send(ofs_new(G_OPEN, "the frame after it", h_d, h_c, 1'b0), 1'b1, 1'b1, 1);
+    ofs_group_end(name, G_OPEN);
+
+    // a pulse in the quality sequence: the estimate keeps its h, also when the next frame's
+    // reference 0 opens during the sequence with the new h
+    cfo_a = ofs_cfo(24);
+    cfo_b = ofs_cfo(72);
+    h_a   = ofs_h(cfo_a, 1'b1);
+    h_b   = ofs_h(cfo_b, 1'b1);
+    ofs_pulse(cfo_a);
+    fr  = ofs_new(G_QSEQ, "the next reference 0 opens during the quality sequence", h_a, h_b, 1'b0);
+    fr2 = ofs_new(G_QSEQ, "that next frame", h_b, h_a, 1'b0);
+    ofs_send(fr, 1'b1, 1'b1, 0);
+    ofs_send(fr2, 1'b1, 1'b1, 1);
+    ofs_until(1'b0, 1, N - 1);
+    ofs_pulse(cfo_b);
+    if (ofs_ref0_taken != ofs_pulse_clock)
+      fail("the next reference 0's bin 0 not taken in the clock after reference 1's last");
+    ofs_settle();
+    cfo_c = ofs_cfo(3);
+    h_c   = ofs_h(cfo_c, 1'b1);
+    ofs_send(ofs_new(G_QSEQ, "a pulse in the quality sequence", h_b, h_c, 1'b0), 1'b1, 1'b1, 1);
+    ofs_until(1'b0, 1, N - 1);
+    clocks(cem_rng_range(6, 10));
+    ofs_pulse(cfo_c);
+    ofs_settle();
+    ofs_send(ofs_new(G_QSEQ, "the frame after it", h_c, h_b, 1'b0), 1'b1, 1'b1, 1);
+    ofs_group_end(name, G_QSEQ);
+
+    // two pulses before a reference 0: the latest counts (one ignored, one not valid, two
+    // in consecutive clocks)
+    cfo_a = ofs_cfo(12);
+    cfo_b = ofs_cfo(56);
+    ofs_pulse(cfo_a);
+    clocks(cem_rng_range(1, 100));
+    ofs_pulse(cfo_b);
+    ofs_send(ofs_new(G_TWO, "two pulses", ofs_h(cfo_b, 1'b1), ofs_h(cfo_a, 1'b1), 1'b0), 1'b1, 1'b1,
+             1);
+    ofs_settle();
+    cfo_a = ofs_cfo(14);
+    cfo_b = ofs_cfo(64);
+    ofs_pulse(cfo_a);
+    clocks(cem_rng_range(1, 100));
+    ofs_pulse(cfo_b, 1'b1, 1'b0);
+    ofs_send(ofs_new(
+             G_TWO,
+             "two pulses, the second with enable low",
+             ofs_h(
+                 cfo_a, 1'b1
+             ),
+             ofs_h(
+                 cfo_b, 1'b1
+             ),
+             1'b0
+             ), 1'b1, 1'b1, 1);
+    ofs_settle();
+    cfo_a = ofs_cfo(48);
+    ofs_pulse(cfo_a);
+    clocks(cem_rng_range(1, 100));
+    ofs_pulse(ofs_cfo(cem_rng_range(1, 127)), 1'b0);
+    ofs_send(ofs_new(G_TWO, "two pulses, the second not valid", 0, ofs_h(cfo_a, 1'b1), 1'b0), 1'b1,
+             1'b1, 1);
+    ofs_settle();
+    cfo_a = ofs_cfo(6);
+    cfo_b = ofs_cfo(80);
+    ofs_pulse(cfo_a);
+    ofs_pulse(cfo_b);
+    ofs_send(ofs_new(
+             G_TWO, "two pulses in consecutive clocks", ofs_h(cfo_b, 1'b1), ofs_h(cfo_a, 1'b1), 1'b0
+             ), 1'b1, 1'b1, 1);
+    ofs_group_end(name, G_TWO);
+
+    // consumer stalls across the estimate's last bins and across the quality sequence, a
+    // stall that holds the next reference 0 in S0 (it opens, and takes the pending h, when
+    // the stall ends), a consumer ready in 70 % of the clocks
+    ofs_strict = 1'b0;
+    cfo_a = ofs_cfo(10);
+    cfo_b = ofs_cfo(60);
+    h_a = ofs_h(cfo_a, 1'b1);
+    h_b = ofs_h(cfo_b, 1'b1);
+    ofs_pulse(cfo_a);
+    ofs_send(ofs_new(G_STALL, "a stall over the estimate's last bins, a pulse in it", h_a, h_b, 1'b0
+             ), 1'b1, 1'b1, 1);
+    ofs_until(1'b0, 1, N - 3);
+    cons.stall_left = cem_rng_range(100, 600);
+    clocks(cem_rng_range(5, 50));
+    ofs_pulse(cfo_b);
+    if (cons.stall_left == 0) fail("the stall ended before the pulse");
+    ofs_settle();
+    ofs_send(ofs_new(G_STALL, "a stall over the quality sequence", h_b, h_a, 1'b0), 1'b1, 1'b1, 0);
+    ofs_until(1'b0, 1, N - 1);
+    clocks(cem_rng_range(1, 6));
+    cons.stall_left = cem_rng_range(100, 300);
+    cfo_c = ofs_cfo(30);
+    h_c = ofs_h(cfo_c, 1'b1);
+    ofs_send(
+        ofs_new(
+        G_STALL, "a stall holding reference 0 before its opening, a pulse in it", h_c, h_b, 1'b0),
+        1'b1, 1'b1, 1);
+    ofs_until(1'b0, 0, 0);
+    clocks(cem_rng_range(1, 40));
+    ofs_pulse(cfo_c);
+    if (cons.stall_left == 0) fail("the stall ended before the pulse");
+    if (ofs_open_clock > ofs_ref0_taken) fail("reference 0 opened during the stall");
+    ofs_settle();
+    if (ofs_open_clock <= ofs_pulse_clock) fail("reference 0 opened before the pulse");
+    cfo_d = ofs_cfo(5);
+    ofs_pulse(cfo_d);
+    cons.ready_pct = 70;
+    ofs_send(ofs_new(
+             G_STALL, "a consumer ready in 70 % of the clocks", ofs_h(cfo_d, 1'b1), h_c, 1'b0),
+             1'b1, 1'b1, 1);
+    ofs_group_end(name, G_STALL);
+    cons.ready_pct = 100;
+    ofs_strict = 1'b1;
+
+    // reference 1 lost (the replay, no quality) and then a full frame: the pending h
+    // stays for it, or a newer pulse's; reference 0 lost (one copy, no quality)
+    cfo_a = ofs_cfo(44);
+    h_a = ofs_h(cfo_a, 1'b1);
+    ofs_pulse(cfo_a);
+    ofs_send(ofs_new(G_LOST, "reference 1 lost", -1, -1, 1'b0), 1'b1, 1'b0, 1);
+    ofs_settle();
+    ofs_send(ofs_new(G_LOST, "a full frame after it, no new pulse", h_a, 0, 1'b0), 1'b1, 1'b1, 1);
+    ofs_settle();
+    cfo_b = ofs_cfo(9);
+    cfo_c = ofs_cfo(58);
+    ofs_pulse(cfo_b);
+    ofs_send(ofs_new(G_LOST, "reference 1 lost", -1, -1, 1'b0), 1'b1, 1'b0, 2);
+    ofs_settle();
+    ofs_pulse(cfo_c);
+    ofs_send(ofs_new(
+             G_LOST,
+             "a full frame after it and a new pulse",
+             ofs_h(
+                 cfo_c, 1'b1
+             ),
+             ofs_h(
+                 cfo_b, 1'b1
+             ),
+             1'b0
+             ), 1'b1, 1'b1, 1);
+    ofs_settle();
+    cfo_d = ofs_cfo(77);
+    ofs_pulse(cfo_d);
+    ofs_send(ofs_new(G_LOST, "reference 0 lost", -1, -1, 1'b0), 1'b0, 1'b1, 1);
+    ofs_settle();
+    ofs_send(ofs_new(G_LOST, "a full frame after it", ofs_h(cfo_d, 1'b1), 0, 1'b0), 1'b1, 1'b1, 1);
+    ofs_group_end(name, G_LOST);
+    ofs_on = 1'b0;
+    ofs_noise = 1'b0;
+    ofs_strict = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------- main
   initial run();
 
@@ -1068,6 +1954,10 @@ module tb_ce_top
     out_ready = 1'b1;
     clr = 1'b0;
     ref_windows = 2'd2;
+    sym_start = 1'b0;
+    cfo = '0;
+    cfo_valid = 1'b0;
+    enable = 1'b1;
     in_i = '0;
     in_q = '0;
     in_bin = '0;
@@ -1104,6 +1994,7 @@ module tb_ce_top
         "rate":   test_rate(names[n]);
         "random": test_random(names[n]);
         "clear":  test_clear(names[n]);
+        "offset": test_offset(names[n]);
         default:  fail($sformatf("unknown test %s", test_name));
       endcase
     end
@@ -1163,6 +2054,20 @@ module tb_ce_top
             CEM_CV_CLEAR_FRAME,
             CEM_CV_LD_WR_PASS,
             CEM_CV_ADV_LOW
+        };
+        "offset":
+        need = '{
+            CEM_CV_PULSE,
+            CEM_CV_PULSE_IGNORED,
+            CEM_CV_PULSE_NOCFO,
+            CEM_CV_PULSE_IN_FRAME,
+            CEM_CV_CORR,
+            CEM_CV_EST2,
+            CEM_CV_EST1,
+            CEM_CV_REPLAY,
+            CEM_CV_REF0_AGAIN,
+            CEM_CV_ADV_LOW,
+            CEM_CV_SNC_CLAMP
         };
         default: need = {};
       endcase

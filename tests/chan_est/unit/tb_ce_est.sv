@@ -1,11 +1,8 @@
-// Unit bench of the estimator datapath (chan_est specification, "Schedule" and
-// "Bit-true arithmetic"): ce_est and ce_qual with the RAM wrapper ce_ram, wired as in
-// the top level. The bench plays the sequencer (stage S1's item and RAM request, held
-// while adv is low) and the loader (its squares, reads and writes). Every S6 output
-// value, in every clock, against the model's arithmetic (alignment, C_O, rounding,
-// mask, pass-through); the quality outputs Q_LAT clocks after the last sum; the
-// loader's squares, granted only when S3 holds no two-copy estimate. Random adv, reset
-// in operation.
+// Unit bench of ce_est and ce_qual with ce_ram, wired as in the top level (chan_est specification,
+// "Schedule", "Bit-true arithmetic"); the bench plays the sequencer, the loader and ce_ofs's frame h.
+// Every S6 value in every clock; the quality Q_LAT clocks after the last sum, with the frame h taken
+// as the first bin enters the sums (frame h changed around that clock and in the quality sequence);
+// the loader's squares and their grants. Random adv, long stalls, nearly equal copies, reset.
 
 module tb_ce_est
   import cem_dpi_pkg::*;
@@ -15,33 +12,44 @@ module tb_ce_est
   localparam int MAX_REPORTED = 30;
   localparam int N = 512;
   localparam int STAGES = 6;
+  localparam int SNR_NO_NOISE = 4095;  // q_snr_o where SN_c is 0
+  // the correction's shifts, t = SX >> 14 and (t h) >> 13 (chan_est specification, "Units
+  // and ports", Package constants)
+  localparam int CORR_PRE_SHIFT = 14;
+  localparam int CORR_POST_SHIFT = 13;
+  // the near-whole-spacing table's size and its largest entry (chan_est specification,
+  // "Bit-true arithmetic", the framer's share of D)
+  localparam int HW_NEAR_N = 88;
+  localparam int HW_NEAR_TOP = 6274;
+  localparam int H_SWEEP_TOP = 4096;  // the largest f (128 - f)
 
   // ---------------------------------------------------------------- harness
-  logic                                     clk;
-  logic                                     rst_n;
-  logic                                     adv;
-  ce_pkg::ce_item_t                         item;
-  ce_pkg::ce_ram_req_t                      req;
-  ce_pkg::ce_ram_rsp_t                      rsp;
-  logic                                     s3_est2;
-  logic                                     s3_active;
-  logic                                     s3_first;
-  logic                                     s3_last;
-  logic                [  ce_pkg::EC_W-1:0] s3_ec;
-  logic signed         [  ce_pkg::CO_W-1:0] s3_d_re;
-  logic signed         [  ce_pkg::CO_W-1:0] s3_d_im;
-  ce_pkg::ce_cplx_t                         s3_x0a;
-  ce_pkg::ce_cplx_t                         s3_x1a;
-  ce_pkg::ce_out_t                          est_out;
-  logic                                     est_busy;
-  ce_pkg::ce_sq_req_t                       sq_req;
-  logic                                     sq_gnt;
-  ce_pkg::ce_sq_rsp_t                       sq_rsp;
-  logic                                     q_valid;
-  logic signed         [ ce_pkg::LVL_W-1:0] q_signal;
-  logic signed         [ ce_pkg::LVL_W-1:0] q_noise;
-  logic signed         [ ce_pkg::LVL_W-1:0] q_snr;
-  logic                [ce_pkg::NBIN_W-1:0] q_bins;
+  logic                                      clk;
+  logic                                      rst_n;
+  logic                                      adv;
+  ce_pkg::ce_item_t                          item;
+  ce_pkg::ce_ram_req_t                       req;
+  ce_pkg::ce_ram_rsp_t                       rsp;
+  logic                                      s3_est2;
+  logic                                      s3_active;
+  logic                                      s3_first;
+  logic                                      s3_last;
+  logic                [   ce_pkg::EC_W-1:0] s3_ec;
+  logic signed         [   ce_pkg::CO_W-1:0] s3_d_re;
+  logic signed         [   ce_pkg::CO_W-1:0] s3_d_im;
+  ce_pkg::ce_cplx_t                          s3_x0a;
+  ce_pkg::ce_cplx_t                          s3_x1a;
+  ce_pkg::ce_out_t                           est_out;
+  logic                                      est_busy;
+  ce_pkg::ce_sq_req_t                        sq_req;
+  logic                                      sq_gnt;
+  ce_pkg::ce_sq_rsp_t                        sq_rsp;
+  logic                                      q_valid;
+  logic signed         [  ce_pkg::LVL_W-1:0] q_signal;
+  logic signed         [  ce_pkg::LVL_W-1:0] q_noise;
+  logic signed         [  ce_pkg::LVL_W-1:0] q_snr;
+  logic                [ ce_pkg::NBIN_W-1:0] q_bins;
+  logic                [ce_pkg::OFS_H_W-1:0] frame_h;
 
   ce_ram u_ram (
       .clk  (clk),
@@ -86,6 +94,7 @@ module tb_ce_est
       .sq_req_i   (sq_req),
       .sq_gnt_o   (sq_gnt),
       .sq_rsp_o   (sq_rsp),
+      .frame_h_i  (frame_h),
       .q_valid_o  (q_valid),
       .q_signal_o (q_signal),
       .q_noise_o  (q_noise),
@@ -100,6 +109,7 @@ module tb_ce_est
   typedef struct {
     bit valid;
     bit est2;
+    bit first;  // a two-copy estimate's bin 0: the sums restart and take the frame h
     bit last;
     ce_pkg::ce_out_t out;  // the output value due (valid 0: none)
   } stage_t;
@@ -130,6 +140,29 @@ module tb_ce_est
   int sq_state = 0;  // 0 none, 1 granted (operands in S4), 3 products in S5 now
   bit stall_adv = 1'b0;
   int adv_low_pct = 15;
+  // ce_ofs's frame h as the bench drives it: in clocks c, c-1, c-2
+  int h_now = 0;
+  int h_prev = 0;
+  int h_prev2 = 0;
+  // the estimate h due (taken in the clock the first bin enters the sums), and the frame
+  // h of the clocks just before and after that one, which a wrong capture would take
+  int est_h = 0;
+  int est_h_before = 0;
+  int est_h_after = 0;
+  bit want_h_after = 1'b0;
+  int h_busy_clocks = 0;  // clocks left in which the frame h changes every clock
+  int n_h_changes = 0;
+  // quality results the correction changed, and those that a capture one clock early
+  // or late would change
+  int n_corr_visible = 0;
+  int n_corr_above_sweep = 0;  // of those, with h above every f (128 - f)
+  int n_capture_early = 0;
+  int n_capture_late = 0;
+  int n_clamped = 0;
+  // the latest reference window 0 as pushed, for copies nearly equal to it
+  int store_i[N];
+  int store_q[N];
+  int store_lim = 0;
 
   function automatic void fail(input string msg);
     n_errors++;
@@ -150,6 +183,7 @@ module tb_ce_est
     bit mask;
     st.valid = it.valid;
     st.est2  = it.valid && it.op == ce_pkg::CE_OP_EST2;
+    st.first = st.est2 && it.bin == 0;
     st.last  = it.last;
     st.out   = '0;
     if (!it.valid || it.op == ce_pkg::CE_OP_STORE || it.op == ce_pkg::CE_OP_NONE) return st;
@@ -247,19 +281,78 @@ module tb_ce_est
     return cem_rng_range(-lim, lim);
   endfunction
 
-  // A window of items of one operation.
-  function automatic void push_window(input ce_pkg::ce_op_e op);
+  // Copy 1 of a value x0 of copy 0 at exponent e0 - up (up: -1, 0, +1), plus noise,
+  // inside the framer's bound.
+  function automatic int near_copy(input int x0, input int up, input int noise_lim);
+    int x = up > 0 ? 2 * x0 : (up < 0 ? (x0 + 1) >>> 1 : x0);
+    x += draw_x(noise_lim >> (up < 0 ? 1 : 0));
+    if (x > CEM_STORE_MAX) x = CEM_STORE_MAX;
+    if (x < -CEM_STORE_MAX) x = -CEM_STORE_MAX;
+    return x;
+  endfunction
+
+  // A new frame h, never the one standing, as ce_ofs forms it from an offset: 0, 4096
+  // (f = 64), f (128 - f) for a random f, or an entry of the near-whole-spacing table
+  // (the model's), its largest among them, so that M8 takes h above 4096.
+  function automatic int draw_h(input int current);
+    int h;
+    do begin
+      case (cem_rng_range(
+          0, 5
+      ))
+        0: h = 0;
+        1: h = 4096;
+        2: h = cem_hw_near(cem_rng_range(0, HW_NEAR_N - 1));
+        3: h = HW_NEAR_TOP;
+        default: begin
+          int f = cem_rng_range(0, 127);
+          h = f * (128 - f);
+        end
+      endcase
+    end while (h == current);
+    return h;
+  endfunction
+
+  // The quality outputs due for the sums and an estimate h: the model's levels, with its
+  // SN_c against the formula of "Bit-true arithmetic" written out here.
+  function automatic void levels(input longint sx, input longint sn, input int nb, input int ec,
+                                 input int h, output int sg, output int no, output int sr);
+    longint snc = sn;
+    longint model_snc = cem_sn_corr(sx, sn, h);
+    if (sx > 0) begin
+      snc = sn - (((sx >>> CORR_PRE_SHIFT) * longint'(h)) >>> CORR_POST_SHIFT);
+      if (snc < 0) snc = 0;
+    end
+    if (model_snc != snc)
+      fail(
+          $sformatf(
+          "model SN_c %0d, the formula gives %0d (SX %0d, SN %0d, h %0d)", model_snc, snc, sx, sn, h
+          ));
+    cem_qual_levels(sx, sn, nb, ec, h, sg, no, sr);
+  endfunction
+
+  // A window of items of one operation. near: a reference window 0 of large values, or a
+  // two-copy estimate whose copy 1 is the latest reference window 0 pushed, at an
+  // exponent one apart or the same, plus a little noise (SX far above SN: the
+  // correction shows in the results, and SN_c may clamp at 0).
+  function automatic void push_window(input ce_pkg::ce_op_e op, input bit near = 1'b0);
     ce_pkg::ce_meta_t meta;
     int e0 = cem_rng_range(0, 18);
     int e1 = cem_rng_range(0, 3) == 0 ? cem_rng_range(0, 18) : e0 + cem_rng_range(-1, 1);
-    int ec, lim;
+    int ec, lim, noise_lim;
     int fmin = cem_rng_range(0, min_f);
     bit sweeping = cem_rng_range(0, 7) == 0;
     int sweep_ptr = cem_rng_range(0, N - 1);
+    if (near && op == ce_pkg::CE_OP_EST2) e1 = e0 + cem_rng_range(-1, 1);
     if (e1 < 0) e1 = 0;
     if (e1 > 18) e1 = 18;
-    ec = op == ce_pkg::CE_OP_EST2 ? (e0 > e1 ? e0 : e1) : e1;
+    ec  = op == ce_pkg::CE_OP_EST2 ? (e0 > e1 ? e0 : e1) : e1;
     lim = cem_rng_range(0, 2) == 0 ? 23172 : (1 << cem_rng_range(0, 14));
+    if (near && op == ce_pkg::CE_OP_STORE)
+      lim = cem_rng_range(0, 1) == 0 ? CEM_STORE_MAX : (1 << cem_rng_range(8, 14));
+    if (op == ce_pkg::CE_OP_STORE) store_lim = lim;
+    // copy 1's noise against copy 0: none (SN = 0) or 2^-4 .. 2^-8 of copy 0's range
+    noise_lim = cem_rng_range(0, 5) == 0 ? 0 : store_lim >> cem_rng_range(4, 8);
     meta.kind = op == ce_pkg::CE_OP_PASS ? ce_pkg::CE_KIND_PAY : ce_pkg::CE_KIND_EST;
     meta.index = 16'(cem_rng_u32());
     meta.exponent = op == ce_pkg::CE_OP_PASS ? 6'(e1) : 6'(ec + 1 - fmin);
@@ -268,8 +361,17 @@ module tb_ce_est
       it = '0;
       it.valid = 1'b1;
       it.op = op;
-      it.x.i = 16'(draw_x(lim));
-      it.x.q = 16'(draw_x(lim));
+      if (near && op == ce_pkg::CE_OP_EST2) begin
+        it.x.i = 16'(near_copy(store_i[k], e0 - e1, noise_lim));
+        it.x.q = 16'(near_copy(store_q[k], e0 - e1, noise_lim));
+      end else begin
+        it.x.i = 16'(draw_x(lim));
+        it.x.q = 16'(draw_x(lim));
+      end
+      if (op == ce_pkg::CE_OP_STORE) begin
+        store_i[k] = int'($signed(it.x.i));
+        store_q[k] = int'($signed(it.x.q));
+      end
       it.bin = 9'(k);
       it.last = k == N - 1;
       it.meta = meta;
@@ -299,15 +401,24 @@ module tb_ce_est
     if (sq_state == 1 && adv_prev) sq_state = 3;
     if (gnt_prev) sq_state = 1;
     if (adv_prev) begin
+      // the first two-copy bin in S5 in an adv-high clock: the estimate h is the frame h
+      // standing in that clock (chan_est specification, "Schedule", Frame offset)
+      if (pipe[5].valid && pipe[5].first) begin
+        est_h = h_prev;
+        est_h_before = h_prev2;
+        want_h_after = 1'b1;
+      end
       // the last two-copy bin in S5 in an adv-high clock: the quality Q_LAT clocks later
       if (pipe[5].valid && pipe[5].est2 && pipe[5].last) begin
         int sg, no, sn;
-        cem_qual_levels(sum_sx_fin, sum_sn_fin, sum_n_fin, ec_fin, sg, no, sn);
+        levels(sum_sx_fin, sum_sn_fin, sum_n_fin, ec_fin, est_h, sg, no, sn);
         q_sig = sg;
         q_noise_due = no;
         q_snr_due = sn;
         q_bins_due = sum_n_fin;
         q_due_in = CEM_Q_LAT - 1;
+        note_correction(sg, no, sn);
+        h_busy_clocks = CEM_Q_LAT + 2;
       end
       for (int k = STAGES; k >= 3; k--) pipe[k] = pipe[k-1];
       // S1's access executed in clock c-1
@@ -436,6 +547,19 @@ module tb_ce_est
     sq_req.a = 16'(sq_a);
     sq_req.b = 16'(sq_b);
     gnt_due = sq_pending && adv_now && !s3_has_est2;
+    // ce_ofs's frame h: a new value in every clock while a two-copy estimate's first bin
+    // is in S3 .. S6 and through the quality sequence, so that a capture in any other
+    // clock or a late read of the frame h takes another h; now and then elsewhere
+    if (first_near_s5() || h_busy_clocks > 0 || cem_rng_range(0, 63) == 0) begin
+      h_now = draw_h(h_now);
+      n_h_changes++;
+    end
+    frame_h = ce_pkg::OFS_H_W'(h_now);
+    if (want_h_after) begin
+      est_h_after  = h_now;
+      want_h_after = 1'b0;
+    end
+    if (h_busy_clocks > 0) h_busy_clocks--;
     #1;
     if (sq_pending && sq_gnt !== gnt_due)
       fail($sformatf(
@@ -443,8 +567,34 @@ module tb_ce_est
     if (gnt_due) sq_pending = 1'b0;
     adv_prev = adv_now;
     gnt_prev = gnt_due;
+    h_prev2  = h_prev;
+    h_prev   = h_now;
     clock_count++;
   endtask
+
+  function automatic bit first_near_s5();
+    for (int k = 3; k <= STAGES; k++) if (pipe[k].valid && pipe[k].first) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A quality result due: does the correction change it, and would the frame h of the
+  // clock before or after the capture change it?
+  function automatic void note_correction(input int sg, input int no, input int sn);
+    int sg0, no0, sn0, sg_e, no_e, sn_e, sg_l, no_l, sn_l;
+    levels(sum_sx_fin, sum_sn_fin, sum_n_fin, ec_fin, 0, sg0, no0, sn0);
+    levels(sum_sx_fin, sum_sn_fin, sum_n_fin, ec_fin, est_h_before, sg_e, no_e, sn_e);
+    levels(sum_sx_fin, sum_sn_fin, sum_n_fin, ec_fin, est_h_after, sg_l, no_l, sn_l);
+    if (no != no0 || sn != sn0) begin
+      n_corr_visible++;
+      if (est_h > H_SWEEP_TOP) n_corr_above_sweep++;
+      if (sn == SNR_NO_NOISE && sum_sn_fin > 0) n_clamped++;
+      $display(
+          "ce_unit_est: quality with h %0d: SX %0d, SN %0d, n %0d: noise %0d, SNR %0d (h 0: %0d, %0d)",
+          est_h, sum_sx_fin, sum_sn_fin, sum_n_fin, no, sn, no0, sn0);
+    end
+    if (no != no_e || sn != sn_e) n_capture_early++;
+    if (no != no_l || sn != sn_l) n_capture_late++;
+  endfunction
 
   longint sum_sx_fin = 0;
   longint sum_sn_fin = 0;
@@ -496,11 +646,32 @@ module tb_ce_est
     item = '0;
     req = '0;
     sq_req = '0;
+    frame_h = '0;
     for (int k = 0; k <= STAGES; k++) pipe[k] = '{default: 0, out: '0};
     begin
       string names[$];
       ce_tb_pkg::read_cases("ce_unit_est", names);
       cem_rng_seed(cem_seed(names[0]));
+    end
+    begin
+      int top = 0;
+      for (int k = 0; k < HW_NEAR_N; k++) if (cem_hw_near(k) > top) top = cem_hw_near(k);
+      if (top != HW_NEAR_TOP)
+        fail($sformatf(
+             "the model's table peaks at %0d, the specification's at %0d", top, HW_NEAR_TOP));
+      // The package's copy of the table, which ce_ofs reads, entry by entry against the
+      // model's: ce_top_offset reaches only some entries through the whole block.
+      if (ce_pkg::OFS_NEAR_N != HW_NEAR_N || ce_pkg::OFS_NEAR_LIM != HW_NEAR_N * 4)
+        fail($sformatf(
+             "the package's table has %0d entries below %0d",
+             ce_pkg::OFS_NEAR_N,
+             ce_pkg::OFS_NEAR_LIM
+             ));
+      for (int k = 0; k < HW_NEAR_N; k++)
+      if (int'(ce_pkg::HW_NEAR[k]) != cem_hw_near(k))
+        fail($sformatf(
+             "the package's HW[%0d] is %0d, the model's %0d", k, ce_pkg::HW_NEAR[k], cem_hw_near(k)
+             ));
     end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -517,6 +688,9 @@ module tb_ce_est
       push_window(ce_pkg::CE_OP_STORE);
       push_window(ce_pkg::CE_OP_EST2);
       push_window(ce_pkg::CE_OP_PASS);
+      // copies nearly equal, where the correction shows
+      push_window(ce_pkg::CE_OP_STORE, 1'b1);
+      push_window(ce_pkg::CE_OP_EST2, 1'b1);
       drain();
       // a long stall of adv in the middle of a two-copy estimate
       if (round % 3 == 2) begin
@@ -525,6 +699,22 @@ module tb_ce_est
         repeat (700) tick();
         stall_adv = 1'b1;
         repeat (cem_rng_range(1, 300)) tick();
+        stall_adv = 1'b0;
+        drain();
+        // a stall while an estimate's first bin reaches S5 (the frame h changes in every
+        // stalled clock; only the clock with adv high takes it)
+        push_window(ce_pkg::CE_OP_STORE, 1'b1);
+        push_window(ce_pkg::CE_OP_EST2, 1'b1);
+        begin
+          int waited = 0;
+          while (!(pipe[4].valid && pipe[4].first) && waited < 10000) begin
+            tick();
+            waited++;
+          end
+          if (waited >= 10000) fail("the estimate's first bin never reached S4");
+        end
+        stall_adv = 1'b1;
+        repeat (cem_rng_range(1, 20)) tick();
         stall_adv = 1'b0;
         drain();
       end
@@ -548,15 +738,29 @@ module tb_ce_est
     q_hold_noise = 0;
     q_hold_snr = 0;
     q_hold_bins = 0;
+    est_h = 0;
+    want_h_after = 1'b0;
+    h_busy_clocks = 0;
     @(negedge clk);
     rst_n = 1'b1;
     load_ram();
     push_window(ce_pkg::CE_OP_STORE);
     push_window(ce_pkg::CE_OP_EST2);
+    push_window(ce_pkg::CE_OP_STORE, 1'b1);
+    push_window(ce_pkg::CE_OP_EST2, 1'b1);
     drain();
     $display("ce_unit_est: %0d items, %0d quality results, %0d squares checked", n_values,
              n_quality, n_squares);
+    $display(
+        "ce_unit_est: frame h changed %0d times; the correction changed %0d quality results (%0d with h above %0d, %0d with SN_c clamped at 0); the frame h of the clock before the capture would change %0d, of the clock after %0d",
+        n_h_changes, n_corr_visible, n_corr_above_sweep, H_SWEEP_TOP, n_clamped, n_capture_early,
+        n_capture_late);
     if (n_quality < 20 || n_squares < 100) fail("too few quality results or squares");
+    if (n_corr_visible == 0) fail("no quality result that the correction changes");
+    if (n_corr_above_sweep == 0)
+      fail("no quality result that the correction changes with h above 4096");
+    if (n_capture_early == 0 || n_capture_late == 0)
+      fail("no quality result that a capture one clock early or late would change");
     if (n_errors == 0) begin
       $display("TEST PASSED");
       $finish;
