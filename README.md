@@ -108,7 +108,10 @@ to one another are reset together, by the same `rst_n`: each block clears
 its output flops as soon as `rst_n` falls, and its neighbour samples them
 with no synchronizer (volley_sync's `det_o` into agc_loop's `hold_i`, its
 `sym_start_o` and `cfo_o` into fft_framer), so a block reset alone can
-lose, repeat or mix one value in its neighbour.
+lose, repeat or mix one value in its neighbour. chan_est's
+`sym_start_i`, `cfo_i`, `cfo_valid_i` and `enable_i` are the nets of
+fft_framer's inputs of the same names: its SNR correction needs each
+frame's offset as the framer took it.
 
 ## Timing constraints
 
@@ -357,15 +360,22 @@ estimate's last bin leaves 8 clocks and the quality strobe 12 clocks after
 reference window 1's last bin. An estimate reads the table's sweep state
 as it stands after its opening clock, held to its last bin: a clear
 taken later, in a two-copy or one-copy estimate, a replay or under a
-stalled consumer, no longer masks the rest of that estimate (before this
-repair, a clear one clock after the opening left 1 of 400 bins).
+stalled consumer, does not mask the rest of that estimate. The SNR
+estimate subtracts from the noise sum the framer's rotator share for
+the frame's own offset: the block takes the offset from the framer's
+inputs (`sym_start_i`, `cfo_i`, `cfo_valid_i`, `enable_i`) as the framer
+does, and subtracts 2^-27 h of the signal sum, with h = f (128 - f) of
+the copies' step fraction or, within 352 cfo LSB of a whole spacing,
+from an 88-entry table computed from the rotator's rounding (one
+28 x 14 multiplier, once per estimate).
 
 * Tests against the bit-true, clock-true model (every output compared in
   every clock): `ce_model_self`, `ce_model_truth` (the double-precision
   true channel against fft_framer's model), `ce_unit_div` (6,569
   divisions: powers of two, extremes, every sign combination, random),
   `ce_unit_log`, `ce_unit_ram` (word and half mapping through the macro's
-  array), `ce_unit_out`, `ce_unit_est`, `ce_top_frames`, `_errors`,
+  array), `ce_unit_out`, `ce_unit_est` (also the correction's capture
+  clock and h up to 6,274), `ce_top_frames`, `_errors`,
   `_stall`, `_reset`, `_load`, `_rate` (122,880 values in 122,880
   clocks), `_random`, `_clear` (a clear 1 and about 200 clocks after a
   two-copy estimate's opening, during a one-copy estimate and a replay,
@@ -374,22 +384,31 @@ repair, a clear one clock after the opening left 1 of 400 bins).
   before the opening; each estimate also against one computed from the
   table standing after its opening: 400 of 400 bins where the clear came
   later, none where it came in or before the opening clock; a design that
-  reads the live sweep state for every bin fails it);
+  reads the live sweep state for every bin fails it), `_offset` (the
+  frame's offset taken at the pulse and at reference window 0's opening,
+  pulses ignored, without an offset, inside a frame and in the opening
+  clock, resets; offsets on both sides of the table's edge and of every
+  kind of step fraction, each estimate's quality against one computed in
+  the bench);
   `ce_joint_a`, `ce_joint_b` (volley_sync ->
   fft_framer -> chan_est, 50 frames at 30 dB with taps and offsets up to
   +-3.5 spacings: the first four payload symbols equalized by chan_est's
   estimate error-free in 50 of 50 frames, 80,000 decisions);
   `ce_acc_nmse` (Ĥ within -32.0 dB NMSE in every frame at 30 dB, worst
   -33.37 dB); `ce_acc_snr` (SNR estimate within +-1 dB from 10 to 40 dB in
-  all 28 frames, worst +0.52 dB).
+  all 130 frames, 50 at 35 dB and 60 at 40 dB across the offset range,
+  10 of them near whole spacings at 150 LSB rms; worst -0.72 dB, at
+  40 dB); `ce_model_truth` also measures the framer's share of D on 272
+  noise-free frames: after the correction within 1.33e-5 of the signal
+  sum (limit 1.6e-5).
 * Synthesis with timing (the flow's synthesis and floorplan with the
   port delays of *Timing constraints*, ideal clock, no layout): worst
-  setup slack +3.17 ns at the slow corner, at the outputs (`tbl_count_o`
-  and the other flops' pins, against their 0.3 T); register to register
-  +3.51 ns (`u_qual.u_m4.p_o` to `u_qual.sn_q`, the noise-sum
-  accumulate); fast corner +3.36 ns; hold before repair -0.94 ns (slow)
-  and -0.50 ns (fast, the macro's data inputs). 40,457 cells, about
-  487,100 um2 of standard cells and the 150,102 um2 macro.
+  setup slack +2.58 ns at the slow corner, register to register
+  (`u_est.co_im4_q`, an operand of the estimate's products); the
+  correction's product to SN_c +3.50 ns, `cfo_i` through the table into
+  `u_ofs` +4.80 ns; fast corner +3.34 ns; hold before repair -0.93 ns
+  (slow) and -0.50 ns (fast, the macro's data inputs). 44,594 cells,
+  about 540,900 um2 of standard cells and the 150,102 um2 macro.
 
 The whole test command from a clean clone through `.ci/run` (empty HOME),
 on 8 cores beside another bench build: lint and elab passed for all four
@@ -505,24 +524,31 @@ and checks not run:
   set at the input, the error is printed only: up to 1.2 dB on noise and
   2.8 dB on a tone at ADC levels of 2 to 10 dB, where the ADC's rounding
   of a few-LSB signal dominates. The settle tests use 5 seeds per step.
-* chan_est: the standard-cell area (about 503,700 um2, eight registered
-  multipliers for one value a clock) is large; two clocks a reference bin
-  would save about 70,000 um2. Its SNR estimate subtracts 2^-15 of the
-  signal sum from the noise sum for the framer's rotator errors, which
-  differ between the two copies (a measured floor about 48 dB below the
-  signal); on input without those errors it over-corrects above about
-  45 dB, where `q_snr_o` reads its maximum. A host that loads only the
-  active bins never sees `tbl_complete_o`, so every estimate is flagged
-  incomplete. The missing-window count does not count windows lost after
-  a frame's last payload or whole frames lost. `ce_unit_est` does not
-  exercise the SNR correction (its two copies are independent), the log
-  converter's bench has no reset in operation, the divider's busy output
-  is checked only in the clock after start, and everything runs at the
-  default configuration. The divider's 34-bit remainder is one bit wider
-  than needed and one branch of its remainder test cannot matter (an
-  independent review's fault probes found both equivalent). No layout,
-  coverage, proofs or mutants yet (they join at the block's release); the
-  macro's enable pins come through one gate each, not straight from flops.
+* chan_est: the standard-cell area (about 540,900 um2, eight registered
+  multipliers for one value a clock and the correction's 28 x 14 one) is
+  large; two clocks a reference bin would save about 70,000 um2, and the
+  correction, used once per estimate, needs far less precision than its
+  multiplier has (a shorter product or a serial one would save most of
+  it). The SNR correction holds for the receive chain's element C (the
+  signal in 400 of 512 bins) and fft_framer's default back-off (8; one
+  of 64 moves the table's share by up to 8.4e-6 of the signal); it
+  leaves in the estimate the ADC's own rounding (0.15 dB low at 41 dB
+  and 150 LSB rms), clipping in the reference copies (none up to 400
+  LSB rms in the model's frames; 2 of 32 frames at 480 to 500 LSB rms
+  clip, which reads low), and narrow bands near other simple fractions
+  of a spacing where the share departs from f (128 - f) (near half a
+  spacing down to -1.26e-5 of the signal, `make test-ce_model_truth`:
+  an estimate at 40 dB about 0.36 dB high). A host that loads only the active bins
+  never sees `tbl_complete_o`, so every estimate is flagged incomplete.
+  The missing-window count does not count windows lost after a frame's
+  last payload or whole frames lost. The log converter's bench has no
+  reset in operation, the divider's busy output is checked only in the
+  clock after start, and everything runs at the default configuration.
+  The divider's 34-bit remainder is one bit wider than needed and one
+  branch of its remainder test cannot matter (an independent review's
+  fault probes found both equivalent). No layout, coverage, proofs or
+  mutants yet (they join at the block's release); the macro's enable
+  pins come through one gate each, not straight from flops.
 * chan_est, clears and the table: with a complete table, a clear taken
   in a one-copy estimate's opening clock masks every bin of that
   estimate and raises no flag (the incomplete bit follows
@@ -538,7 +564,10 @@ and checks not run:
   `ce_top_errors`, `_stall` and `_reset` (run on a copy). The bench's
   `wait_ld_idle` returns when the last transfer is taken, before its
   entry is written (`ce_top_clear` waits for it; the older tests do not).
-  The ce_top bench's C++ grew to about 14 MB and now compiles at -O1.
+  The ce_top bench runs its per-clock step in one clock process that the
+  scenarios wait on (called from each scenario, the simulator copied it
+  into every call, 64 MB of C++ with the offset test); its largest C++
+  file is now 7.6 MB, built at -O1 in about six minutes.
 * chan_est's NMSE target: the ideal NMSE moves with the taps' gain over
   the active bins (-1.9 to +0.9 dB by the generator's tap rule, *Targets*),
   which the 2.1 dB margin list does not include; a frame at -1.9 dB
