@@ -411,18 +411,14 @@ from an 88-entry table computed from the rotator's rounding (one
   about 540,900 um2 of standard cells and the 150,102 um2 macro.
 
 The whole test command from a clean clone through `.ci/run` (empty HOME),
-on 8 cores beside another bench build: lint and elab passed for all four
-blocks, `test: 100 passed, 0 failed` with no known issue failing,
-`coverage volley_sync: 10 modules passed, 0 failed; cover points: 38
-hit, 0 missed`, `formal: 30 proved, 0 failed` (volley_sync 15, agc_loop
-8, fft_framer 7), `mutants volley_sync: 23 killed, 6 equivalent, 0
-survived, 1 waived, 0 errors of 30`. Times (wall / CPU, seconds): lint
-7 / 6, test 1,017 / 6,656, elab 3 / 2, coverage 2 / 1 (it merges the
-test runs' data), formal 98 / 385, mutants 247 / 1,433; in all 1,374 s
-(23 min) of wall and 8,483 s of CPU. That run preceded the last change to
-`ce_top_clear` (its opening-clock cases for one-copy estimates and
-replays, and bin 0 loaded), which was run after it with the other
-`ce_top` tests.
+on 8 cores: lint and elab passed for all four blocks, `test: 101 passed,
+0 failed` with no known issue failing, `coverage volley_sync: 10 modules
+passed, 0 failed; cover points: 38 hit, 0 missed`, `formal: 30 proved, 0
+failed` (volley_sync 15, agc_loop 8, fft_framer 7), `mutants volley_sync:
+23 killed, 6 equivalent, 0 survived, 1 waived, 0 errors of 30`. Times
+(wall / CPU, seconds): lint 9 / 8, test 851 / 6,585, elab 3 / 2,
+coverage 2 / 1 (it merges the test runs' data), formal 111 / 428,
+mutants 228 / 1,455; in all 1,204 s (20 min) of wall and 8,479 s of CPU.
 
 ## Known issues
 
@@ -480,13 +476,12 @@ and checks not run:
   and mutant copies, and benches whose build costs far more than their
   runs compile at -O1: on the tree before chan_est and agc_loop's release
   tests this cut the whole command from about 8,800 s of CPU to 6,040 s,
-  with the same results. This tree's command took 8,483 s of CPU
-  (`.ci/run`, above; the machine was shared with another build, which
-  inflates CPU figures), most of the rise from agc_loop's release tests
+  with the same results. This tree's command took 8,479 s of CPU
+  (`.ci/run`, above), most of the rise from agc_loop's release tests
   (the 10^6-sample steady runs and the limit-cycle sweeps on noise and
   tone) and chan_est's benches. On 2 cores that needs at least 70
   minutes: the hour on 2 cores is not met; the half hour on 8 cores is
-  (23 minutes). No run pinned to 2 cores was made. Registering
+  (20 minutes). No run pinned to 2 cores was made. Registering
   fft_framer's and agc_loop's coverage and mutants will add an estimated
   3,000 to 4,000 s more.
 * fft_framer's release checks are incomplete: coverage (cover modules and
