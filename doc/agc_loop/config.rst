@@ -17,7 +17,7 @@ clks_per_sample   16       8 .. 255        minimum clocks between accepted strob
                                            pipeline needs 8
 win_log2          10       6 .. 12         energy window N = 2^win_log2 samples (64 .. 4,096)
 blank_len         64       0 .. 4095       accepted samples ignored after every gain change
-                                           and every load
+                                           and every load (none after reset)
 gain_min          0        0 .. 63         lowest gain code
 gain_max          63       0 .. 63         highest gain code
 gain_init         32       see below       gain code after reset

@@ -81,9 +81,15 @@ windows stay low. The reason is the receive signal itself: OFDM frames
 come with gaps of line noise well below them, and a gap that fills one
 whole window (1,024 samples, 205 us at 5 MS/s) would otherwise pull the
 gain up by the whole gap, so that the next frame's preamble arrives that
-much too hot and clips. With the confirmation a gap shorter than two
-windows costs one tracking decay; a real fall of the level costs one
-window more (section *Settling bound*). Downward no confirmation is
+much too hot and clips. With the confirmation, a gap that leaves one of
+the two windows it falls in above -A costs one tracking decay (at the
+defaults, any gap shorter than about 1.3 windows; the exact figure
+depends on the gap's depth); a longer one reads as a fall of the level.
+No rule that acts on the second low window can do better: a real fall
+at 0.3 of a window and a gap from there for 1.9 windows give the same
+two windows, and waiting for a third would take the falls of section
+*Settling bound* past their 6 windows. A real fall of the level costs
+one window more (section *Settling bound*). Downward no confirmation is
 needed: a level that rises is clipping or about to.
 
 ``settled_o`` becomes 0 in any clock in which ``enable_i`` is low and
@@ -322,11 +328,12 @@ direction independently, and the step at the worst position u of the
 window in progress (whose level is the mix of the two levels), with the
 confirmation of upward steps. For
 upward steps that clip the ADC it adds the clip phase: while the ADC's
-mean power is above 66 dB (the power of a full-scale tone), at least 29
-% of noise samples have a clipped rail, so the 9th clipped sample comes
-within 80 samples (except with a probability below 10^-7) and each clip
+mean power is at least that of a full-scale tone (2047^2, 66.2 dB), at
+least 29.0 % of noise samples have a clipped rail, so the 9th clipped
+sample comes within 80 samples (except with a probability of 3.8 x
+10^-5 for each clip step; 10^-7 would take 104 samples) and each clip
 step costs at most 80 + 64 samples; from +40 dB three clip steps of at
-least 9 dB bring the power below 66 dB, and at most one more clip step
+least 9 dB bring the power below 66.2 dB, and at most one more clip step
 (at most one window and a blanking interval) can follow before the
 acquisition window.
 
@@ -345,7 +352,14 @@ S (dB)   T(S), samples to settled_o   windows of 1,024
 
 A 3 dB step from a loop settled near the target changes nothing (it
 stays within 3.38 dB); from a loop settled up to 3.12 dB off, it may
-force a change, and the row gives that case. All within 6 windows of
+force a change. One that leaves the true error beyond D + H + e (5.12
+dB) forces it at once, and the row gives that case. One that leaves it
+between D + H - e and D + H + e (3.38 to 5.12 dB) may leave the loop
+settled, and each later window then leaves the settled band by chance:
+such a step may force its change at any later window; the row's time
+then counts from that window. The change moves the gain toward the
+target, and no dead band on a noisy window can bound when it comes.
+All within 6 windows of
 the default length (6,144 samples), blanking included; the largest,
 6,080 samples for falls of 20 and 40 dB, leaves 64 samples, so the
 confirmation of upward steps uses up nearly all of the bound's margin. The loop settles
@@ -387,7 +401,11 @@ T1     after a step of the input level of +-3, +-10, +-20, +-40    agc_loop_sett
        dB (the upward 40 dB one clipping the ADC): settled_o       agc_loop_settle_ofdm,
        within 6 windows (6,144 samples) of the step, blanking      agc_loop_settle (tone)
        included, and the final true error within +-(D + e) =
-       +-3.12 dB (+-5.12 dB when the step changed nothing)
+       +-3.12 dB (+-5.12 dB when the step changed nothing);
+       judged 6 windows after the step; a loop then left more
+       than D + H - e off may later take one change toward the
+       target, and is then settled within +-(D + e) within the
+       row's time from the window that forced it
 T2     no decay (tracking or proportional) is ever followed by a   the T1 tests,
        step down, in every step response and on every constant     agc_loop_nocycle_a to _d,
        unclipped input                                             agc_loop_nocycle_tone

@@ -12,7 +12,10 @@ or a clip step) the code change is proportional: the level error
 divided by the stage's dB per code, by a constant reciprocal in shifts
 and adds, rounded and clamped, so that a 40 dB step settles in a few
 windows; upward it waits for a second window below the target, so that
-the gaps between frames do not pull the gain up. Near it, fixed small steps and a dead band, widened by a
+a gap between frames that leaves one of the two windows it falls in
+within the acquisition threshold (at the defaults, any gap shorter than
+about 1.3 windows) costs one tracking step; a longer one reads as a fall
+of the level. Near it, fixed small steps and a dead band, widened by a
 hysteresis once the loop has settled, keep the loop still on a
 constant input; its defaults are set for noise-like input (line noise,
 OFDM), whose window energy fluctuates. More than a configured number of

@@ -51,7 +51,9 @@ this order:
 
 "The window is cleared" means the sample count c and the clip count k
 become 0. Blanking counts every accepted sample, whatever ``enable_i``
-and ``hold_i`` do; only reset and a gain change load it.
+and ``hold_i`` do. Reset clears it, so no blanking follows a reset,
+also when the reset moved ``gain_o`` to ``gain_init``; a gain change or
+a load loads ``blank_len``.
 
 For a counted sample, with the values of c and k before it:
 
@@ -150,7 +152,8 @@ Resolution and error bound:
 
 * Resolution 1/16 dB (0.0625 dB) per LSB; the level runs 0 .. 1110
   (the largest, 69.4 dB, for every sample at -2048 on both rails; a
-  full-scale complex tone of amplitude 2047 gives 1060, 66.2 dB).
+  full-scale complex tone of amplitude 2047 gives 1058 (66.1 dB; its
+  power is 66.2 dB)).
 * For E >= N, | level / 16 - 10 log10(E / N) | < 0.170 dB (2.71 LSB).
   Within one (o, j) cell the table value is constant and the true value
   monotone, so the bound is the largest error at the 2 x 16 x 24 cell

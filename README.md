@@ -299,11 +299,13 @@ chi-square statistics of a 1,024-sample window: 5-sigma error 0.87 dB with
 the converter's 0.17 dB), adds a proportional acquisition step beyond
 +-3 dB (the error times 56/1024, the reciprocal of 1 dB per code at a
 gain of 0.875, by shift and add; clamped to 40 codes; an upward step only
-after two low windows in a row, so that the quiet before a frame does not
-pull the gain up), a host gain load (`load_i`, `load_gain_i`, clamped,
-`load_clamp_o`), a hold timeout (`hold_max` accepted samples, 0 = none,
-`hold_tmo_o`) and an RSSI per window (`rssi_o`, 1/16 dB, signed,
-`rssi_valid_o`). `gain_o` now changes in frame cycle 8.
+after two low windows in a row, so that a quiet gap before a frame that
+leaves one of its two windows above -3 dB, at the defaults any gap
+shorter than about 1.3 windows, costs one tracking decay), a host gain
+load (`load_i`, `load_gain_i`, clamped, `load_clamp_o`), a hold timeout
+(`hold_max` accepted samples, 0 = none, `hold_tmo_o`) and an RSSI per
+window (`rssi_o`, 1/16 dB, signed, `rssi_valid_o`). `gain_o` now changes
+in frame cycle 8.
 
 * Tests against the bit-true, clock-true model and in a closed loop
   through the model of the analog stage and the ADC, each closed-loop test
