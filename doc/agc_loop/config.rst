@@ -109,6 +109,6 @@ RECIP_W         9      acq_recip, 1 .. 256
 PROP_W          22     signed proportional sum, err * acq_recip + 2^9
 STEP_W          8      signed code change of a decision, -63 .. +63
 HOLD_W          16     hold timeout counter, 0 .. 65535
-RSSI_W          13     signed rssi, -4096 .. 4095 (used: -3945 .. 2134)
-GDB_W           14     signed gain in 1/16 dB, gain * db_per_code + rssi_offset
+RSSI_W          14     signed rssi, -8192 .. 8191 (used: -5055 .. 2134)
+GDB_W           14     signed gain in 1/16 dB, gain * db_per_code + rssi_offset, -1024 .. 5055
 ==============  =====  ==============================================================

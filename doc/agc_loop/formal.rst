@@ -50,6 +50,9 @@ agc_ctrl_alt     the same at gain limits 8 .. 56, gain_init 20,          smtbmc 
                  20, hyst 10, acq_thresh 40, db_per_code 24, acq_gain
                  16 (acq_recip 43), rssi_offset 100: clamped loads,
                  a proportional maximum below the range
+agc_ctrl_wide    the same at db_per_code 64, rssi_offset 1023, the       smtbmc yices  3
+                 rest shipped: the largest gain in dB of the legal
+                 range, where rssi_o reaches -5055
 agc_blanking     the whole block, shipped configuration: a change by     smtbmc yices  4
                  the loop (a meter restart without a load) never while
                  the meter blanks; no sample measured within blank_len

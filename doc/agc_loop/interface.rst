@@ -42,7 +42,7 @@ level_o         11     out  sync          0            level of the last complet
                                                        1/16 dB per LSB
 level_valid_o   1      out  sync          0            one-clock pulse: level_o and rssi_o took
                                                        new values
-rssi_o          13     out  sync          0            input level of that window referred to the
+rssi_o          14     out  sync          0            input level of that window referred to the
                                                        block's input, signed, 1/16 dB per LSB
 rssi_valid_o    1      out  sync          0            one-clock pulse, the same clock as
                                                        level_valid_o
@@ -141,8 +141,9 @@ where ``gain`` is the code that was on ``gain_o`` while the window was
 measured (a change, or a load, restarts the window, so there is exactly
 one), ``db_per_code`` is the stage's nominal gain step and
 ``rssi_offset`` its nominal gain at code 0, both in 1/16 dB (section
-*Configuration*). The arithmetic is exact in 13 bits: ``rssi`` runs
-from 1110 - 4032 - 1023 = -3945 to 1110 + 1024 = 2134. At the
+*Configuration*). The arithmetic is exact in 14 bits: ``rssi`` runs
+from 0 - (63 * 64 + 1023) = -5055 (level 0 at the largest gain in dB)
+to 1110 - (0 * 4 - 1024) = 2134 (full scale at the smallest). At the
 defaults (1 dB per code, offset -32 dB) ``rssi`` is the mean power that
 the window would have had at code 32, the bench's definition of the
 input level (section *Control law*).

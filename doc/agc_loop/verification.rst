@@ -225,6 +225,11 @@ agc_loop_rssi            T7 on noise: input levels 0 .. 100 dB (1 dB apart plus 
                          input level (its samples' mean power, summed in the bench,
                          less the stage's true gain); the error against the level set
                          at the input printed. _tone: the same on the tone
+agc_loop_rssi_floor      the bottom of the RSSI's range: db_per_code 64, rssi_offset
+                         1023, all-zero input from the enable edge; every window reads
+                         level 0 and the loop climbs to gain_max; rssi_o against its
+                         definition at every window, the lowest -5055 at gain_max,
+                         8 windows there
 agc_loop_load            T8: loads with the loop enabled, disabled (manual mode: the
 (_clamp)                 gain stays, settled_o low) and under hold, in every clock of a
                          sample's frame, in bursts; the code in the next clock, the

@@ -298,7 +298,8 @@ module agc_ctrl
       level_valid_q <= win_event;
       if (win_event) begin
         level_q <= lvl_i.level;
-        rssi_q  <= RSSI_W'($signed({{(GDB_W - LVL_W) {1'b0}}, lvl_i.level}) - gain_db_q);
+        // Exact: level - gain in dB runs from 0 - 5055 to 1110 + 1024, within RSSI_W bits.
+        rssi_q  <= $signed({{(GDB_W - LVL_W) {1'b0}}, lvl_i.level}) - gain_db_q;
       end
     end
   end

@@ -70,7 +70,7 @@ package agc_pkg;
   localparam int unsigned PROP_W = 22;
   localparam int unsigned STEP_W = 8;
   localparam int unsigned HOLD_W = 16;
-  localparam int unsigned RSSI_W = 13;
+  localparam int unsigned RSSI_W = 14;
   localparam int unsigned GDB_W = 14;
 
   // Legal ranges of the configuration (specification, "Configuration").

@@ -62,7 +62,7 @@ $(foreach b,agc_unit_front agc_unit_meter agc_unit_ctrl agc_unit_hold,$(eval SIM
 # the shipped configuration (agc_top) and at one with a hold timeout and narrowed gain limits
 # (agc_top_alt: hold_max 500, gain 8 .. 56, so that loads are clamped). The input is noise
 # unless +signal= says otherwise (tone, ofdm).
-BENCHES += agc_top agc_top_alt
+BENCHES += agc_top agc_top_alt agc_top_wide
 agc_top_BLOCK := agc_loop
 agc_top_TOP := tb_agc_top
 agc_top_SRC := tests/agc_loop/top/tb_agc_top.sv
@@ -70,6 +70,12 @@ agc_top_alt_BLOCK := agc_loop
 agc_top_alt_TOP := tb_agc_top
 agc_top_alt_SRC := tests/agc_loop/top/tb_agc_top.sv
 agc_top_alt_FLAGS := +define+AGC_TB_ALT
+# (agc_top_wide: db_per_code 64 and rssi_offset 1023, the largest gain in dB of the legal
+# range, where rssi reaches the bottom of its range.)
+agc_top_wide_BLOCK := agc_loop
+agc_top_wide_TOP := tb_agc_top
+agc_top_wide_SRC := tests/agc_loop/top/tb_agc_top.sv
+agc_top_wide_FLAGS := +define+AGC_TB_WIDE
 
 # name, bench, plusargs: the tests of the specification's targets (T1 .. T8), the loop's
 # corners and the bit-true runs.
@@ -86,6 +92,7 @@ agc_top_TESTS := \
   agc_loop_hold_timeout:agc_top_alt:+test=hold_timeout \
   agc_loop_rssi:agc_top:+test=rssi \
   agc_loop_rssi_tone:agc_top:+test=rssi+signal=tone \
+  agc_loop_rssi_floor:agc_top_wide:+test=rssi_floor \
   agc_loop_load:agc_top:+test=load \
   agc_loop_load_clamp:agc_top_alt:+test=load \
   agc_loop_clip:agc_top:+test=clip \
@@ -152,17 +159,21 @@ agc_loop_COV_POINTS := tests/agc_loop/coverage/cover_points.txt
 agc_loop_COV_VLT := tests/agc_loop/coverage/exclusions.vlt
 
 # Proofs (tests/formal/formal.mk; specification, agc_loop "Proofs"), the longest first.
-FORMAL_PROOFS += agc_ctrl agc_ctrl_alt agc_blanking agc_hold_m0 agc_hold_m1 agc_hold_m3 \
-  agc_hold_m500 agc_hold_m65535
+FORMAL_PROOFS += agc_ctrl agc_ctrl_alt agc_ctrl_wide agc_blanking agc_hold_m0 agc_hold_m1 \
+  agc_hold_m3 agc_hold_m500 agc_hold_m65535
 agc_ctrl_BLOCK := agc_loop
 agc_ctrl_SBY := tests/agc_loop/formal/ctrl.sby
 agc_ctrl_TASK := dflt
 agc_ctrl_alt_BLOCK := agc_loop
 agc_ctrl_alt_SBY := tests/agc_loop/formal/ctrl.sby
 agc_ctrl_alt_TASK := alt
+agc_ctrl_wide_BLOCK := agc_loop
+agc_ctrl_wide_SBY := tests/agc_loop/formal/ctrl.sby
+agc_ctrl_wide_TASK := wide
 # About 1.5 minutes of CPU each; the limit leaves room for a loaded machine.
 agc_ctrl_LIMIT := 900
 agc_ctrl_alt_LIMIT := 900
+agc_ctrl_wide_LIMIT := 900
 agc_blanking_BLOCK := agc_loop
 agc_blanking_SBY := tests/agc_loop/formal/blanking.sby
 $(foreach m,m0 m1 m3 m500 m65535,$(eval agc_hold_$(m)_BLOCK := agc_loop)\

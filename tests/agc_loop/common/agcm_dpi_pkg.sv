@@ -124,6 +124,7 @@ package agcm_dpi_pkg;
   );
   import "DPI-C" function int agcm_ctrl_out(input int inst);
   import "DPI-C" function int agcm_ctrl_out_ext(input int inst);
+  import "DPI-C" function int agcm_ctrl_rssi(input int inst);
   import "DPI-C" function int agcm_ctrl_decision(input int inst);
   import "DPI-C" function int agcm_ctrl_delta(input int inst);
   import "DPI-C" function int agcm_prop_step(

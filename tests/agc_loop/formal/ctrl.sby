@@ -3,6 +3,7 @@
 [tasks]
 dflt
 alt
+wide
 
 [options]
 mode prove
@@ -14,6 +15,7 @@ smtbmc yices
 [script]
 dflt: read_slang -D FORMAL --top fv_agc_ctrl agc_pkg.sv agc_ctrl.sv fv_agc_ctrl.sv
 alt: read_slang -D FORMAL --top fv_agc_ctrl -G CFG_SEL=1 agc_pkg.sv agc_ctrl.sv fv_agc_ctrl.sv
+wide: read_slang -D FORMAL --top fv_agc_ctrl -G CFG_SEL=2 agc_pkg.sv agc_ctrl.sv fv_agc_ctrl.sv
 prep -top fv_agc_ctrl
 
 [files]

@@ -5,7 +5,8 @@
 module fv_agc_ctrl
   import agc_pkg::*;
 #(
-    // 0: the shipped configuration; 1: narrowed limits, small steps, another stage.
+    // 0: the shipped configuration; 1: narrowed limits, small steps, another stage;
+    // 2: the largest gain in dB of the legal range (db_per_code 64, rssi_offset 1023).
     parameter int unsigned CFG_SEL = 0
 ) (
     input logic              clk,
@@ -38,6 +39,9 @@ module fv_agc_ctrl
       cfg.acq_gain     = 16;
       cfg.acq_max_step = 6;
       cfg.rssi_offset  = 100;
+    end else if (CFG_SEL == 2) begin
+      cfg.db_per_code = 64;
+      cfg.rssi_offset = 1023;
     end
     return cfg;
   endfunction

@@ -68,9 +68,11 @@ void agcm_ctrl_step(int inst, int lvl_valid, int win_end, int clip_over, int lev
                     int hold, int target, int load, int load_gain);
 /* gain[5:0] gain_upd[6] settled[7] level[18:8] level_valid[19] at_min[20] at_max[21] */
 int agcm_ctrl_out(int inst);
-/* rssi[12:0] rssi_valid[13] load_clamp[14]; model state: acq_win[16], the window of the last
- * level_valid held a full-scale sample[17], low_q[20] */
+/* rssi_valid[13] load_clamp[14]; model state: acq_win[16], the window of the last
+ * level_valid held a full-scale sample[17], low_q[20]; bits 12:0 are 0 */
 int agcm_ctrl_out_ext(int inst);
+/* rssi of the last level_valid, exact (1/16 dB, signed); the block's as well */
+int agcm_ctrl_rssi(int inst);
 int agcm_ctrl_decision(int inst); /* decision of the last stepped clock (AGCM_DEC_*) */
 int agcm_ctrl_delta(int inst);    /* its code change, registered for the commit clock */
 /* the proportional step of an error (1/16 dB) in the instance's configuration */

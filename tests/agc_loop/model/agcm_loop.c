@@ -589,8 +589,13 @@ int agcm_ctrl_out(int inst)
 int agcm_ctrl_out_ext(int inst)
 {
     const ctrl_t *ct = &get(inst)->ctrl;
-    return (ct->rssi & 0x1fff) | (ct->rssi_valid & 1) << 13 | (ct->load_clamp & 1) << 14 |
+    return (ct->rssi_valid & 1) << 13 | (ct->load_clamp & 1) << 14 |
            (ct->acq_win & 1) << 16 | (ct->level_clipped & 1) << 17 | (ct->low_q & 1) << 20;
+}
+
+int agcm_ctrl_rssi(int inst)
+{
+    return get(inst)->ctrl.rssi;
 }
 
 int agcm_ctrl_decision(int inst)

@@ -170,9 +170,10 @@ module tb_agc_joint
     longint unsigned now = clock_count + 1;
     int out = agcm_top_out(0);
     int ext = agcm_top_out_ext(0);
+    int ext_rssi = agcm_ctrl_rssi(0);
     if (gain !== out[5:0] || gain_upd !== out[6] || settled !== out[7] || level !== out[18:8] ||
         level_valid !== out[19] || at_min !== out[20] || at_max !== out[21] || clip !== out[22] ||
-        overrun !== out[23] || rssi !== ext[12:0] || rssi_valid !== ext[13] ||
+        overrun !== out[23] || int'(rssi) != ext_rssi || rssi_valid !== ext[13] ||
         load_clamp !== ext[14] || hold_tmo !== ext[15])
       fail($sformatf("agc_loop outputs differ from the model: gain %0d, model %0d", gain, out[5:0]
            ));

@@ -11,13 +11,18 @@ module tb_agc_top
 ;
 
   // The shipped configuration, or with AGC_TB_ALT a hold timeout and gain limits inside the
-  // code range, so that loads can be clamped.
+  // code range, so that loads can be clamped, or with AGC_TB_WIDE the largest gain in dB of
+  // the legal range (db_per_code 64, rssi_offset 1023), so that rssi reaches its minimum.
   function automatic agc_cfg_t tb_cfg();
     agc_cfg_t cfg = AGC_CFG_DEFAULT;
 `ifdef AGC_TB_ALT
     cfg.hold_max = 500;
     cfg.gain_min = 8;
     cfg.gain_max = 56;
+`endif
+`ifdef AGC_TB_WIDE
+    cfg.db_per_code = 64;
+    cfg.rssi_offset = 1023;
 `endif
     return cfg;
   endfunction
@@ -116,6 +121,7 @@ module tb_agc_top
   // ---------------------------------------------------------------- knobs of the stimulus
   agc_tb_rand rng = new(64'h00A6_C0F1_0000_0004);
   bit closed_loop = 1'b1;  // the stage follows gain_o; else it stays at code 32
+  bit zero_input = 1'b0;  // every strobe carries I = Q = 0, whatever the stage's model gives
   int unsigned pace_mode = 0;  // 0 exactly PACE, 1 random gaps with early strobes
   int unsigned early_inverse = 50;  // pace_mode 1: one strobe in this many is early
   bit en_knob = 1'b0;
@@ -208,13 +214,14 @@ module tb_agc_top
   function automatic void compare();
     int out = agcm_top_out(0);
     int ext = agcm_top_out_ext(0);
+    int ext_rssi = agcm_ctrl_rssi(0);
     bit loaded = load_hist[0];
     model_out = out;
     model_ext = ext;
     n_clock_checks++;
     if (gain !== out[5:0] || gain_upd !== out[6] || settled !== out[7] || level !== out[18:8] ||
         level_valid !== out[19] || at_min !== out[20] || at_max !== out[21] || clip !== out[22] ||
-        overrun !== out[23] || rssi !== ext[12:0] || rssi_valid !== ext[13] ||
+        overrun !== out[23] || int'(rssi) != ext_rssi || rssi_valid !== ext[13] ||
         load_clamp !== ext[14] || hold_tmo !== ext[15])
       fail($sformatf(
            "gain %0d upd %b settled %b level %0d lv %b rssi %0d rv %b min %b max %b clip %b ovr %b lcl %b tmo %b, model %0d %b %b %0d %b %0d %b %b %b %b %b %b %b",
@@ -236,9 +243,7 @@ module tb_agc_top
            out[7],
            out[18:8],
            out[19],
-           $signed(
-               ext[12:0]
-           ),
+           ext_rssi,
            ext[13],
            out[20],
            out[21],
@@ -385,6 +390,7 @@ module tb_agc_top
         step_sample   = sample_index + 1;
       end
       packed_smp = agcm_chan_sample();
+      if (zero_input) packed_smp = 0;
       begin
         int value_i = int'($signed(packed_smp[11:0]));
         int value_q = int'($signed(packed_smp[23:12]));
@@ -1575,6 +1581,45 @@ module tb_agc_top
     pace_mode   = 0;
   endtask
 
+  // The bottom of the RSSI's range (section "Interface", "RSSI"): all-zero input, so that
+  // every window reads level 0 and the loop climbs to gain_max. compare() checks rssi_o
+  // against its definition at every window; here the windows are counted per code, the
+  // lowest rssi_o must be the range's end at gain_max, and the loop must stay there.
+  localparam int RSSI_FLOOR = -(int'(CFG.gain_max) * int'(CFG.db_per_code) + CFG.rssi_offset);
+  localparam int unsigned FLOOR_WINDOWS = 8;  // windows at gain_max required
+
+  task automatic test_rssi_floor();
+    int windows_at_max = 0;
+    int windows_total = 0;
+    int rssi_lowest = 1 << 20;
+    string codes_text = "";
+    read_names("agc_loop_rssi_floor.txt");
+    zero_input = 1'b1;
+    // the stage's model runs but its samples are replaced: one case, its seed immaterial
+    start(case_seed(case_names[0]), 50.0);
+    while (windows_at_max < int'(FLOOR_WINDOWS) && windows_total < 64) begin
+      @(negedge clk);
+      tick();
+      if (level_valid) begin
+        windows_total++;
+        codes_text = {codes_text, $sformatf(" %0d:%0d", gain, rssi)};
+        if (level != 0) fail($sformatf("level_o %0d on all-zero input", level));
+        if (int'(rssi) < rssi_lowest) rssi_lowest = int'(rssi);
+        if (int'(gain) == int'(CFG.gain_max)) windows_at_max++;
+      end
+    end
+    $display(
+        "rssi_floor: db_per_code %0d, rssi_offset %0d, %0d windows (code:rssi_o%s), %0d at gain_max, lowest rssi_o %0d, the range's end %0d",
+        CFG.db_per_code, CFG.rssi_offset, windows_total, codes_text, windows_at_max, rssi_lowest,
+        RSSI_FLOOR);
+    if (windows_at_max < int'(FLOOR_WINDOWS))
+      fail($sformatf("only %0d windows at gain_max on all-zero input", windows_at_max));
+    if (rssi_lowest != RSSI_FLOOR)
+      fail($sformatf("lowest rssi_o %0d, the range's end is %0d", rssi_lowest, RSSI_FLOOR));
+    if (!at_max) fail("at_max_o low at gain_max");
+    zero_input = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------- main
   initial run();
 
@@ -1627,6 +1672,7 @@ module tb_agc_top
       "hold": test_hold();
       "hold_timeout": test_hold_timeout();
       "rssi": test_rssi();
+      "rssi_floor": test_rssi_floor();
       "load": test_load();
       "clip": test_clip();
       "impulses": test_impulses();

@@ -172,10 +172,12 @@ module tb_agc_ctrl
     for (int inst = 0; inst < INST_N; inst++) begin
       int out = agcm_ctrl_out(inst);
       int ext = agcm_ctrl_out_ext(inst);
+      int ext_rssi = agcm_ctrl_rssi(inst);
+      int dut_rssi = int'($signed(rssi[inst]));
       n_checks++;
       if (gain[inst] !== out[5:0] || gain_upd[inst] !== out[6] || settled[inst] !== out[7] ||
           level[inst] !== out[18:8] || level_valid[inst] !== out[19] || at_min[inst] !== out[20] ||
-          at_max[inst] !== out[21] || rssi[inst] !== ext[12:0] || rssi_valid[inst] !== ext[13] ||
+          at_max[inst] !== out[21] || dut_rssi != ext_rssi || rssi_valid[inst] !== ext[13] ||
           load_clamp[inst] !== ext[14])
         fail($sformatf(
              "inst %0d gain %0d upd %b settled %b level %0d lv %b min %b max %b rssi %0d rv %b clamp %b, expected %0d %b %b %0d %b %b %b %0d %b %b",
@@ -199,9 +201,7 @@ module tb_agc_ctrl
              out[19],
              out[20],
              out[21],
-             $signed(
-                 ext[12:0]
-             ),
+             ext_rssi,
              ext[13],
              ext[14]
              ));

@@ -304,7 +304,8 @@ leaves one of its two windows above -3 dB, at the defaults any gap
 shorter than about 1.3 windows, costs one tracking decay), a host gain
 load (`load_i`, `load_gain_i`, clamped, `load_clamp_o`), a hold timeout
 (`hold_max` accepted samples, 0 = none, `hold_tmo_o`) and an RSSI per
-window (`rssi_o`, 1/16 dB, signed, `rssi_valid_o`). `gain_o` now changes
+window (`rssi_o`, 14 bits, 1/16 dB, signed, exact over the legal
+configurations: -5,055 .. 2,134; `rssi_valid_o`). `gain_o` now changes
 in frame cycle 8.
 
 * Tests against the bit-true, clock-true model and in a closed loop
@@ -323,30 +324,36 @@ in frame cycle 8.
   detected, worst 6 samples, 0.0006 spacings); `agc_loop_hold_timeout`
   (release exactly after 500 samples); `agc_loop_rssi`, `_rssi_tone`
   (1,076 and 1,231 windows, worst margin 0.008 and 0.017 dB);
+  `agc_loop_rssi_floor` (db_per_code 64, rssi_offset 1023, all-zero
+  input: rssi_o -3,071, -3,775, -4,479 at codes 32, 43, 54, then -5,055
+  at gain_max, each window against its definition);
   `agc_loop_load`, `_load_clamp` (207 loads, enabled, manual, under hold);
   `agc_loop_impulses`; clip, fade, enable, reset and early strobes.
-* `make formal`: the controller (default and a second configuration),
-  blanking and the hold timeout at five `hold_max` values, by k-induction
+* `make formal`: the controller (the shipped configuration, a second
+  one, and one at db_per_code 64 and rssi_offset 1023, where rssi_o
+  reaches -5,055), blanking and the hold timeout at five `hold_max` values, by k-induction
   (`doc/agc_loop/formal.rst`).
 * Coverage and mutants are written (`tests/agc_loop/coverage/`, 54 cover
   points; `tests/agc_loop/mutants/mutants.tsv`, 30 rows drawn with shuf,
   15 control) but not yet part of `make coverage` and `make mutants`
-  (known issues). Measured on 16 of the block's tests: every module at or
+  (known issues). Measured on 16 of the block's tests, on the RTL before
+  rssi_o had 14 bits (not run again on this one): every module at or
   above 97.1 % of branches and 100 % of lines, all 54 cover points hit;
   of the 30 mutants 27 killed, 1 proved equivalent by eqy, 1 waived (a
   reset value, unproved), 2 not finished.
 * `make pnr-agc_loop` on this RTL (its summary), with the port delays of
-  *Timing constraints* below: die 310 x 310 um, 4,034 instances, 53,329
-  um2 of cells, utilization 74.7 %; every net routed (4,065), no router
-  DRC or antenna violation, every data port with its own minimum and
-  maximum delay, no timing exception; worst setup slack +1.53 ns at the
-  slow corner (rst_n's recovery path, through the delay cells that hold
-  repair put on the input) and +2.77 ns at the fast, worst hold slack
-  +0.78 ns and +0.16 ns (minimum period 10.97 ns). 41 minutes on 2 cores
-  beside other builds. No smaller die was tried.
-* `make gl-agc_loop` on that routed netlist (4,034 cells): reset from X
+  *Timing constraints* below: die 310 x 310 um, 3,830 instances, 51,317
+  um2 of cells, utilization 71.9 %; every net routed (3,865), no router
+  DRC or antenna violation, each of the 87 data ports with its own
+  minimum and maximum delay, no timing exception; worst setup slack
+  +0.94 ns at the slow corner (hold_i to the meter's clip count, through
+  the delay cells that hold repair put on the input) and +2.75 ns at the
+  fast, worst hold slack +0.81 ns and +0.17 ns (minimum period 11.56
+  ns). 24 minutes with `NUM_CORES=4` beside other builds. No smaller die
+  was tried.
+* `make gl-agc_loop` on that routed netlist (3,830 cells): reset from X
   in Icarus passed (every output known), and `agc_top_bittrue` on the
-  netlist flattened with the cells' Liberty functions passed; 140 s.
+  netlist flattened with the cells' Liberty functions passed; 138 s.
 
 ### chan_est
 
