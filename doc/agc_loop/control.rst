@@ -359,12 +359,13 @@ settled, and each later window then leaves the settled band by chance:
 such a step may force its change at any later window; the row's time
 then counts from that window. The change moves the gain toward the
 target, and no dead band on a noisy window can bound when it comes.
-All within 6 windows of
-the default length (6,144 samples), blanking included; the largest,
-6,080 samples for falls of 20 and 40 dB, leaves 64 samples, so the
-confirmation of upward steps uses up nearly all of the bound's margin. The loop settles
-on a window measured within +-D, so after the last change the true
-error is within +-(D + e) = +-3.12 dB of the target in every case.
+
+Every row is within 6 windows of the default length (6,144 samples),
+blanking included; the largest, 6,080 samples for falls of 20 and 40
+dB, leaves 64 samples, so the confirmation of upward steps uses up
+nearly all of the bound's margin. The loop settles on a window measured
+within +-D, so after the last change the true error is within +-(D + e)
+= +-3.12 dB of the target in every case.
 
 The figures are the bound's: the recursion above searched exhaustively,
 every window's measurement error on a 0.05 dB grid over +-e, both ends

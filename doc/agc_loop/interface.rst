@@ -142,8 +142,9 @@ measured (a change, or a load, restarts the window, so there is exactly
 one), ``db_per_code`` is the stage's nominal gain step and
 ``rssi_offset`` its nominal gain at code 0, both in 1/16 dB (section
 *Configuration*). The arithmetic is exact in 14 bits: ``rssi`` runs
-from 0 - (63 * 64 + 1023) = -5055 (level 0 at the largest gain in dB)
-to 1110 - (0 * 4 - 1024) = 2134 (full scale at the smallest). At the
+from 0 - (63 * 64 + 1023) = -5055 (level 0 at the largest gain in dB:
+code 63, 64 per code, offset 1023) to 1110 - (0 - 1024) = 2134 (the
+largest level at the smallest: code 0, offset -1024). At the
 defaults (1 dB per code, offset -32 dB) ``rssi`` is the mean power that
 the window would have had at code 32, the bench's definition of the
 input level (section *Control law*).
