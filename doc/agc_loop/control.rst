@@ -81,10 +81,13 @@ windows stay low. The reason is the receive signal itself: OFDM frames
 come with gaps of line noise well below them, and a gap that fills one
 whole window (1,024 samples, 205 us at 5 MS/s) would otherwise pull the
 gain up by the whole gap, so that the next frame's preamble arrives that
-much too hot and clips. With the confirmation, a gap that leaves one of
-the two windows it falls in above -A costs one tracking decay (at the
-defaults, any gap shorter than about 1.3 windows; the exact figure
-depends on the gap's depth); a longer one reads as a fall of the level.
+much too hot and clips. With the confirmation, a gap takes the
+proportional step up only if two windows in a row read below -A;
+otherwise it costs at most two tracking decays (the window that leaves
+the settled band, and the next if it is still below -D). At the
+defaults that spares any gap shorter than about 1.4 windows from a loop
+settled at the target, and about 0.7 windows from one settled D + e
+below it; a longer gap can read as a fall of the level.
 No rule that acts on the second low window can do better: a real fall
 at 0.3 of a window and a gap from there for 1.9 windows give the same
 two windows, and waiting for a third would take the falls of section
@@ -403,10 +406,11 @@ T1     after a step of the input level of +-3, +-10, +-20, +-40    agc_loop_sett
        within 6 windows (6,144 samples) of the step, blanking      agc_loop_settle (tone)
        included, and the final true error within +-(D + e) =
        +-3.12 dB (+-5.12 dB when the step changed nothing);
-       judged 6 windows after the step; a loop then left more
-       than D + H - e off may later take one change toward the
-       target, and is then settled within +-(D + e) within the
-       row's time from the window that forced it
+       judged 6 windows after the step; a step that leaves the
+       true error between D + H - e and D + H + e may instead
+       force its first change at any later window; the loop
+       then settles within +-(D + e) within the row's time from
+       the start of that window, every change toward the target
 T2     no decay (tracking or proportional) is ever followed by a   the T1 tests,
        step down, in every step response and on every constant     agc_loop_nocycle_a to _d,
        unclipped input                                             agc_loop_nocycle_tone

@@ -11,13 +11,14 @@ Far from the target (and in the first window after enable, a host load
 or a clip step) the code change is proportional: the level error
 divided by the stage's dB per code, by a constant reciprocal in shifts
 and adds, rounded and clamped, so that a 40 dB step settles in a few
-windows; upward it waits for a second window below the target, so that
-a gap between frames that leaves one of the two windows it falls in
-within the acquisition threshold (at the defaults, any gap shorter than
-about 1.3 windows) costs one tracking step; a longer one reads as a fall
-of the level. Near it, fixed small steps and a dead band, widened by a
-hysteresis once the loop has settled, keep the loop still on a
-constant input; its defaults are set for noise-like input (line noise,
+windows; upward it waits for a second window in a row below the
+acquisition threshold, so that a gap between frames that spares one of
+them costs at most two tracking decays (at the defaults, any gap
+shorter than about 1.4 windows from a loop settled at the target, about
+0.7 windows from one settled 3.12 dB below it); a longer one can read
+as a fall of the level. Near it, fixed small steps and a dead band,
+widened by a hysteresis once the loop has settled, keep the loop still
+on a constant input; its defaults are set for noise-like input (line noise,
 OFDM), whose window energy fluctuates. More than a configured number of
 clipped samples in a window steps the gain down at once; every change
 is followed by a blanking interval for the analog settling. While

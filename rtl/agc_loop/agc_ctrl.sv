@@ -184,9 +184,9 @@ module agc_ctrl
   end
 
   // Beyond +A the proportional step is taken at once. Beyond -A it needs a second
-  // window in a row there (the first takes a tracking decay): a gap that leaves one of
-  // the two windows it falls in above -A costs one tracking decay, a longer one reads
-  // as a fall of the level (specification, "Control law").
+  // window in a row there (the first takes a tracking decay): a gap that spares one of
+  // two windows costs at most two tracking decays (the second if still below -D); a
+  // longer one can read as a fall of the level (specification, "Control law").
   assign low = (err < ACQ_LO);
   assign acq = acq_win_q || (err > ACQ_HI) || (low && low_q);
 

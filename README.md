@@ -299,9 +299,10 @@ chi-square statistics of a 1,024-sample window: 5-sigma error 0.87 dB with
 the converter's 0.17 dB), adds a proportional acquisition step beyond
 +-3 dB (the error times 56/1024, the reciprocal of 1 dB per code at a
 gain of 0.875, by shift and add; clamped to 40 codes; an upward step only
-after two low windows in a row, so that a quiet gap before a frame that
-leaves one of its two windows above -3 dB, at the defaults any gap
-shorter than about 1.3 windows, costs one tracking decay), a host gain
+after two windows in a row below -3 dB, so that a quiet gap before a
+frame that spares one of them costs at most two tracking decays: at the
+defaults any gap shorter than about 1.4 windows from a loop settled at
+the target, 0.7 windows from one settled 3.12 dB below it), a host gain
 load (`load_i`, `load_gain_i`, clamped, `load_clamp_o`), a hold timeout
 (`hold_max` accepted samples, 0 = none, `hold_tmo_o`) and an RSSI per
 window (`rssi_o`, 14 bits, 1/16 dB, signed, exact over the legal
@@ -528,6 +529,9 @@ and checks not run:
   set at the input, the error is printed only: up to 1.2 dB on noise and
   2.8 dB on a tone at ADC levels of 2 to 10 dB, where the ADC's rounding
   of a few-LSB signal dominates. The settle tests use 5 seeds per step.
+  When a step forces its first change at a later window, they check
+  settled_o within 6 windows of that window's start, not within the
+  settling-bound table's time for the step.
 * chan_est: the standard-cell area (about 540,900 um2, eight registered
   multipliers for one value a clock and the correction's 28 x 14 one) is
   large; two clocks a reference bin would save about 70,000 um2, and the
