@@ -426,9 +426,11 @@ on 8 cores: lint and elab passed for all four blocks, `test: 102 passed,
 passed, 0 failed; cover points: 38 hit, 0 missed`, `formal: 31 proved, 0
 failed` (volley_sync 15, agc_loop 9, fft_framer 7), `mutants volley_sync:
 23 killed, 6 equivalent, 0 survived, 1 waived, 0 errors of 30`. Times
-(wall / CPU, seconds): lint 6 / 6, test 801 / 6,220, elab 2 / 2,
-coverage 2 / 1 (it merges the test runs' data), formal 66 / 307,
-mutants 159 / 1,058; in all 1,036 s (17 min) of wall and 7,594 s of CPU.
+(wall / CPU, seconds): lint 9 / 8, test 994 / 7,340, elab 3 / 2,
+coverage 1 / 1 (it merges the test runs' data), formal 57 / 289,
+mutants 146 / 960; in all 1,210 s (20 min) of wall and 8,600 s of CPU.
+The run before it, on the same RTL and tests, took 1,036 s of wall and
+7,594 s of CPU.
 
 ## Known issues
 
@@ -486,12 +488,12 @@ and checks not run:
   and mutant copies, and benches whose build costs far more than their
   runs compile at -O1: on the tree before chan_est and agc_loop's release
   tests this cut the whole command from about 8,800 s of CPU to 6,040 s,
-  with the same results. This tree's command took 7,594 s of CPU
-  (`.ci/run`, above), most of the rise from agc_loop's release tests
-  (the 10^6-sample steady runs and the limit-cycle sweeps on noise and
-  tone) and chan_est's benches. On 2 cores that needs at least 63
-  minutes: the hour on 2 cores is not met; the half hour on 8 cores is
-  (17 minutes). No run pinned to 2 cores was made. Registering
+  with the same results. This tree's command took 7,594 s and 8,600 s
+  of CPU in two runs (`.ci/run`, above), most of the rise from agc_loop's
+  release tests (the 10^6-sample steady runs and the limit-cycle sweeps
+  on noise and tone) and chan_est's benches. On 2 cores that needs at
+  least 63 to 72 minutes: the hour on 2 cores is not met; the half hour
+  on 8 cores is (17 and 20 minutes). No run pinned to 2 cores was made. Registering
   fft_framer's and agc_loop's coverage and mutants will add an estimated
   3,000 to 4,000 s more.
 * fft_framer's release checks are incomplete: coverage (cover modules and
